@@ -1,0 +1,178 @@
+=====================================
+Bequia-TM Microarchitecture
+=====================================
+
+1. Units and timing
+===================
+
+The core runs packet-level work in slots of two cycles and cell-level work
+every cycle. The eight units exchange the structs of ``bqt_pkg``. Every struct
+that carries a ``valid`` field is a one-cycle event unless a ready signal is
+named below. The cycle numbers in this document count from the cycle in which
+the producing flop presents the event (cycle *t*).
+
+1.1 Cell path
+-------------
+
+The following table gives the timing of the cell path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Producer to consumer
+     - Rule
+   * - ``alloc_rsp``
+     - calloc to adm
+     - An offer, driven from calloc flops and ``read_bank`` only. It never
+       depends on ``alloc_req``. The cell is taken in cycle *t* when
+       ``alloc_req`` and ``alloc_rsp.valid`` are both high.
+   * - ``read_bank``
+     - deq to calloc
+     - Driven from a deq flop. It names the bank of the ``rd_req`` that deq
+       presents in cycle *t* + 1.
+   * - ``cell_wr``
+     - adm to cbuf
+     - Presented in cycle *t* + 1 for a cell taken in cycle *t*, so it never
+       meets the read of the same bank.
+   * - ``rd_req``, ``rd_rsp``
+     - deq and cbuf
+     - ``rd_rsp`` carries the data in cycle *t* + 3.
+   * - ``link_wr``
+     - adm to qm
+     - Writes ``next`` at index ``cell_id``. At most one a cycle.
+   * - ``link_rd_req``, ``link_rd_rsp``
+     - deq and qm
+     - ``link_rd_rsp`` carries the link in cycle *t* + 2.
+   * - ``free_out``
+     - deq to calloc
+     - At most one a cycle, after both the data and the link of the cell were
+       read.
+
+1.2 Packet path
+---------------
+
+The following table gives the timing of the packet path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Producer to consumer
+     - Rule
+   * - ``enq_req``, ``enq_ready``
+     - adm to qm
+     - Valid and ready. adm presents at most one a slot. qm keeps
+       ``enq_ready`` high whenever the previous request was at least two
+       cycles earlier.
+   * - ``enq_note``
+     - qm to sched
+     - One pulse per accepted enqueue, no earlier than the cycle in which the
+       queue's ``nonempty`` bit and head information show the frame.
+   * - ``nonempty``
+     - qm to sched
+     - A flop vector. An enqueue accepted in cycle *t* is shown from
+       *t* + 3 on. A pop presented in cycle *t* that empties its queue is
+       shown from *t* + 2 on.
+   * - ``head_req``, ``head_rsp``
+     - sched and qm
+     - ``head_rsp`` answers in cycle *t* + 1 with the head length and the
+       more-than-one bit of the eight queues of the service. It reflects every
+       pop presented in cycle *t* - 4 or earlier and every enqueue already
+       shown in ``nonempty``.
+   * - ``pop_req``
+     - sched to qm
+     - At most one a slot, only for a queue that holds a frame after every
+       earlier pop. qm produces ``desc`` within eight cycles, in pop order.
+   * - ``desc``
+     - qm to deq
+     - Always accepted. sched counts per port and priority the descriptors it
+       has issued and ``desc_pop`` returns, so a FIFO never overflows.
+   * - ``desc_pop``
+     - deq to sched
+     - One pulse when a descriptor leaves its port and priority FIFO at the
+       start of its frame.
+   * - ``xdesc``, ``xfree``
+     - adm and deq
+     - ``xdesc`` at EOP of an admitted express frame, always accepted because
+       adm reserved the entry at the decision. ``xfree`` pulses when an
+       express descriptor leaves its FIFO.
+   * - ``release_out``
+     - deq to adm
+     - At most one a slot. deq never reads the last cell of two frames in
+       consecutive cycles.
+
+1.3 Shaping
+-----------
+
+The following table gives the timing of the shaper interface.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Producer to consumer
+     - Rule
+   * - ``charge``
+     - sched to shp
+     - At most one a slot. The length excludes the per-frame overhead, which
+       shp adds from its own per-port register.
+   * - ``port_cir_ok``, ``port_pir_ok``
+     - shp to sched
+     - Flops. Reflect a charge presented in cycle *t* from *t* + 1 on.
+   * - ``site_*_ok``, ``service_*_ok``
+     - shp to sched
+     - Flops. Reflect a charge presented in cycle *t* from *t* + 2 on, and
+       every refresh of the node.
+   * - ``xcharge``, ``xcap_ok``
+     - deq and shp
+     - At most one a cycle. It charges the express cap bucket and the port
+       PIR bucket. ``xcap_ok`` reflects it from *t* + 1 on.
+
+1.4 Register access
+-------------------
+
+bqt_regs moves one access at a time from the APB domain to the core and
+presents it to the owning unit as ``csr_req``. The request is held until the
+unit raises ``csr_rsp.done`` for one cycle, no earlier than the cycle after the
+request first appears. Each unit answers within 64 cycles under any traffic.
+Flop registers answer in the next cycle. Tables in RAM wait for a spare access
+slot of the unit.
+
+After ``rst_n`` each unit sweeps its RAM-held state and then raises
+``init_done``, which stays high until the next reset. The top level ANDs these
+into ``core_ready``.
+
+2. Decisions on the second review
+=================================
+
+The following rules were settled in the design and hold in every unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Rule
+   * - Pause and queued descriptors
+     - Each port has one descriptor FIFO per egress priority, of depth
+       ``CFG.desc_depth``. sched tests room per port and priority. At the
+       start of a frame deq takes the oldest descriptor whose priority is not
+       paused at that moment.
+   * - Two releases a slot
+     - deq never reads the last cell of a frame in the cycle after another
+       last-cell read.
+   * - Sync behind an unstarted jumbo
+     - A frame starts only when its first cell read is granted, which needs a
+       credit. The choice between express and scheduled frames, and the pause
+       test, are made at that grant.
+   * - DWRR and committed traffic
+     - A site or service DWRR deficit is charged only when the node was picked
+       in its excess state.
+   * - Express traffic and the port shaper
+     - At the start of an express frame its length plus overhead is charged to
+       the express cap bucket and to the port PIR bucket, which may go
+       negative. Express frames never wait for the port bucket.
+   * - Credits across a core reset
+     - Every port is disabled after reset. Enabling a port loads its credit
+       count with the configured limit. Returns on a disabled port are
+       ignored. Software flushes the MAC transmit FIFO before enabling.

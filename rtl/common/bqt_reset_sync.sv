@@ -1,0 +1,32 @@
+// ============================================================================
+// bqt_reset_sync.sv
+// Asynchronous assert, synchronous release reset
+// ============================================================================
+
+module bqt_reset_sync #(
+    parameter int unsigned STAGES = 2
+) (
+    input  logic clk,
+    input  logic rst_n_in,
+    output logic rst_n_out
+);
+
+  logic [STAGES-1:0] chain;
+
+  always_ff @(posedge clk or negedge rst_n_in) begin
+    if (!rst_n_in) begin
+      chain <= '0;
+    end else begin
+      chain <= {chain[STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign rst_n_out = chain[STAGES-1];
+
+`ifndef SYNTHESIS
+  bqt_reset_stays_released :
+  assert property (@(posedge clk) disable iff (!rst_n_in) rst_n_out |=> rst_n_out)
+  else $error("synchronized reset fell without its input");
+`endif
+
+endmodule
