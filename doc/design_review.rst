@@ -1,0 +1,164 @@
+=======================
+Bequia-TM Design Review
+=======================
+
+1. Findings
+===========
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through the plan and recomputed its budgets. A
+second reading of the plan against the requirements added the cases of
+section 1.2. Each finding below names its fix and the test or run that covers
+it. A test marked "planned" is in the test plan but has not run yet.
+
+1.1 First review
+----------------
+
+The findings of the first review are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The loop from a port's S stage to its commit took 9 cycles. Decisions
+       start on slot boundaries, so a port could take a decision only every
+       10 cycles (36 Mpps) against 37.2 Mpps for 25 Gb/s of 64-byte frames.
+     - High
+     - The loop closes in 8 cycles and the pop's new head length is forwarded
+       to the queue stage.
+     - Planned: line-rate test, four 25 Gb/s ports at 64 and 65 bytes
+   * - 2
+     - The commit recomputed a site's work bits before the popped queue's
+       non-empty bit fell, so a site whose only frame was popped stayed
+       eligible and every later decision of the port missed at stage V.
+     - High
+     - The queue stage knows whether the queue holds more than one frame and
+       the commit writes the post-pop state. A V-stage miss recomputes the
+       site.
+     - Planned: single-frame committed site beside a backlogged excess site
+   * - 3
+     - A backlogged service moved to another site with full buckets never set
+       its new parent's bits, so its frames never left.
+     - High
+     - A sweep over conforming services with work sets their parents' bits on
+       the level. A V-stage miss recomputes the site.
+     - Planned: service moved between sites and ports under traffic
+   * - 4
+     - Headroom admitted only while a 144-cell guard was free, and was sized in
+       wire bytes although 65-byte frames take two cells per 85 wire bytes.
+     - High
+     - Headroom admits while the pair's count is below R, each pair takes
+       R + G from the buffer, and R is given in cells with the XOFF latency.
+     - Planned: incast at 25, 10 and 1 Gb/s with a 4 us upstream response
+   * - 5
+     - An enqueue and a pop of one queue overlapping across adjacent slots
+       sent a frame twice or lost one.
+     - High
+     - Overlapping enqueue and pop give the result of issue order by
+       forwarding in-flight writes.
+     - Queue manager unit test at every relative offset, formal proof of the
+       lists
+   * - 6
+     - A refresh and a charge read-modify-writing one bucket word at
+       overlapping times lost one update, so a 5 Gb/s service ran 8% slow.
+     - High
+     - A charge in flight is merged into the refresh of its word or bypassed.
+     - Shaper unit test at every offset, shaping accuracy test
+   * - 7
+     - Two one-beat express frames one slot apart both saw the last free
+       express entry, and pools could overshoot while cells waited in the skid
+       buffer.
+     - High
+     - The express entry is reserved at the decision and pools are charged per
+       accepted beat.
+     - Planned: back-to-back one-beat express frames, shared pool at its limit
+   * - 8
+     - A frame with a null last beat had one more beat than ceil(bytes / 64),
+       so a cell leaked and a one-beat null frame hung its port.
+     - High
+     - A frame's cell count is its number of beats. The ``tkeep`` rules are
+       stated and a breach sets the error flag.
+     - Planned: null last beat, one-beat null frame, partial middle beat
+   * - 9
+     - Three reads of the per-queue count RAM per frame capped admission at
+       120 Mpps.
+     - High
+     - The EOP charge writes the value read at the decision plus forwarded
+       releases, and the averages have their own RAM.
+     - Planned: 64-byte line-rate test with one SOP per slot
+   * - 10
+     - With a 256-cycle service refresh a 10 Gb/s service could miss a
+       100 us window by about 2.4 KB.
+     - Medium
+     - Services are refreshed every 64 cycles and sites every 32. The residual
+       bound is stated.
+     - Planned: shaping accuracy over every 100 us window
+   * - 11
+     - The attribute table was 12 bits wide for 24 bits of fields, so the
+       recorded pool was cut.
+     - Medium
+     - The attribute word holds every field (25 bits with a 7-bit last-cell
+       byte count).
+     - Planned: pool counters return to zero after every drain
+
+1.2 Second reading
+------------------
+
+The cases of the second reading are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 12
+     - After ``pfc_pause`` rises, up to four descriptors of the paused priority
+       already in a port's FIFO were still sent, overrunning a peer's
+       headroom.
+     - High
+     - One descriptor FIFO per port and priority with room tested per
+       priority. The pause is applied again at frame start.
+     - Planned: pause on a port with every queue under it backlogged
+   * - 13
+     - The dequeue engine could finish two frames a slot while admission takes
+       one release a slot.
+     - High
+     - The last cells of two frames are never read in consecutive cycles.
+     - Planned: all ports released at once with one-cell frames
+   * - 14
+     - A sync frame could wait for a jumbo frame that had been chosen but had
+       no credit to send its first beat.
+     - Medium
+     - A frame starts only when its first cell read is granted, and the
+       express choice is made there.
+     - Planned: sync frame behind a credit-starved jumbo on a 1 Gb/s port
+   * - 15
+     - Committed traffic was charged to the DWRR deficit that shares the
+       excess, so a node with CIR got no share of the excess.
+     - High
+     - A deficit is charged only when its node was picked in excess state.
+     - Planned: two sites, one with CIR, excess split checked
+   * - 16
+     - Express frames were never charged to the port shaper, so a shaped port
+       carried its PIR plus the express cap.
+     - Medium
+     - An express frame's length plus overhead is charged to the port PIR
+       bucket at frame start.
+     - Planned: shaped port with express load
+   * - 17
+     - The credit count after a core reset in mid-traffic was unspecified, so
+       the block and the MAC could disagree.
+     - Medium
+     - Ports are disabled after reset, enabling loads the limit, and the MAC
+       FIFO is flushed before enabling.
+     - Planned: core reset in mid-traffic

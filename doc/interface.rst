@@ -1,0 +1,1023 @@
+==========================================
+Bequia-TM Interface Specification
+==========================================
+
+1. Function
+===========
+
+Bequia-TM is the egress traffic manager of a 100 Gb/s router with up to 16
+Ethernet ports. Frames arrive on one 512-bit AXI4-Stream with a queue ID in
+``tuser``. Each admitted frame is cut into 64-byte cells, stored in a shared
+buffer of 16,384 cells and linked onto one of 8,192 queues. A four-level
+scheduler (port, site, service, queue) with dual-rate shapers picks frames, and
+they leave on one 512-bit AXI4-Stream whose ``tdest`` names the port. Each port
+also has an express queue for PTP frames, which bypasses the scheduler. Two
+priorities can be made lossless. For them the block asserts PFC XOFF towards
+each ingress port and holds a headroom reserve.
+
+The block has two clock domains. The core domain (``clk``, 360 MHz) holds the
+datapath, the state and the configuration. The APB domain (``pclk``, up to
+100 MHz, asynchronous to ``clk``) holds only the APB slave. Each domain has its
+own active-low asynchronous reset.
+
+In this document a slot is two core cycles. The block makes at most one
+admission decision, one enqueue and one scheduling decision per slot, and
+writes and reads at most one cell per cycle.
+
+2. Ports
+========
+
+The ports are listed in the following table. All core-domain inputs are
+sampled on the rising edge of ``clk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Core clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Core reset, active low, asynchronous assertion
+   * - ``s_axis_tvalid``
+     - in
+     - 1
+     - Ingress beat valid
+   * - ``s_axis_tready``
+     - out
+     - 1
+     - Ingress beat accepted when high with ``s_axis_tvalid``
+   * - ``s_axis_tdata``
+     - in
+     - 512
+     - Ingress data, byte 0 in bits 7:0
+   * - ``s_axis_tkeep``
+     - in
+     - 64
+     - Ingress byte enables
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - Last beat of a frame
+   * - ``s_axis_tuser``
+     - in
+     - 103
+     - Frame attributes, sampled on the first beat (section 3.1)
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - Egress beat valid
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - Egress beat accepted
+   * - ``m_axis_tdata``
+     - out
+     - 512
+     - Egress data
+   * - ``m_axis_tkeep``
+     - out
+     - 64
+     - Egress byte enables
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - Last beat of a frame
+   * - ``m_axis_tdest``
+     - out
+     - 4
+     - Egress port
+   * - ``m_axis_tuser``
+     - out
+     - 82
+     - {timestamp 80, express 1, error 1}
+   * - ``credit_return``
+     - in
+     - 16
+     - A one-cycle pulse on bit p returns one beat of space in port p's MAC
+       transmit FIFO
+   * - ``pfc_pause``
+     - in
+     - 16 x 8
+     - Level. Bit c of port p (index 8p + c) pauses egress priority c of port p
+   * - ``pfc_xoff``
+     - out
+     - 16 x 8
+     - Level. Bit c of ingress port i (index 8i + c) asks the upstream peer on
+       port i to stop priority c
+   * - ``pclk``
+     - in
+     - 1
+     - APB clock
+   * - ``presetn``
+     - in
+     - 1
+     - APB reset, active low, asynchronous assertion
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 20
+     - APB byte address
+   * - ``pwdata``
+     - in
+     - 32
+     - APB write data
+   * - ``pstrb``
+     - in
+     - 4
+     - Ignored. Every write writes the whole register
+   * - ``pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``pready``
+     - out
+     - 1
+     - APB transfer complete
+   * - ``prdata``
+     - out
+     - 32
+     - APB read data
+   * - ``pslverr``
+     - out
+     - 1
+     - APB error, valid with ``pready``
+
+3. Ingress
+==========
+
+3.1 Frame format
+----------------
+
+A frame is a run of beats that ends with ``s_axis_tlast``. Frames are never
+interleaved, so the first beat after reset or after a last beat is a start of
+frame (SOP). ``s_axis_tuser`` is read on the SOP beat only. Its fields are
+given in the following table, most significant first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 102:23
+     - timestamp
+     - Ingress timestamp, carried unchanged to egress for express frames
+   * - 22:21
+     - color
+     - 0 green, 1 yellow, 2 red, 3 treated as red
+   * - 20:18
+     - prio
+     - Ingress priority, used for lossless accounting
+   * - 17:14
+     - in_port
+     - Ingress port
+   * - 13:0
+     - qid
+     - Queue ID
+
+Queue IDs 0 to 8,191 name the regular queues. Queue q is queue q mod 8 of
+service q / 8. Queue ID 8,192 + p names the express queue of egress port p.
+Any other queue ID is invalid.
+
+3.2 Cells and byte enables
+--------------------------
+
+Every kept beat of an admitted frame is stored as one 64-byte cell, so a
+frame's cell count is its number of kept beats. Every beat except the last must
+have ``tkeep`` all ones. The last beat must have a non-zero ``tkeep`` that is
+contiguous from byte 0. A beat that breaks this rule is still stored, and the
+frame is marked in error.
+
+The byte count of the last cell is the index of the highest set ``tkeep`` bit
+of the last kept beat plus one, or zero when ``tkeep`` is all zero. The frame
+length is 64 x (cells - 1) plus that byte count.
+
+3.3 Length limit
+----------------
+
+Each ingress port has a maximum frame length (PORT_MAX_LEN, values above
+9,216 act as 9,216). Express queues use EXPRESS_MAX_LEN instead. A frame longer
+than its limit keeps only its first ceil(limit / 64) beats, and the beats after
+them are accepted and discarded. Its last cell holds limit - 64 x (cells - 1)
+bytes, and the frame is marked in error. A frame exactly at the limit is not in
+error.
+
+3.4 Flow control
+----------------
+
+``s_axis_tready`` is low while the core is in reset or in its post-reset sweep.
+It can also fall for a cycle when the skid buffer is full, when no cell can be
+written in that cycle, and to pace frames of one beat to one per slot. At
+100 Gb/s of 64-byte frames (148.8 Mpps) ``s_axis_tready`` does not hold back
+traffic.
+
+4. Admission
+============
+
+4.1 Decision
+------------
+
+Admission decides once per frame from the occupancy at one cycle between the
+acceptance of the SOP beat and eight cycles later. Every beat of every earlier
+admitted frame is charged by then. A release (section 4.6) takes effect after
+the frame's last cell was read and no later than the cycle in which the frame's
+last beat is first presented on egress with ``m_axis_tvalid``, so a release in
+that window may or may not be seen by a decision. A dropped frame writes no
+cell and charges nothing.
+
+The tests are made in the following order, and the first that applies gives the
+outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 65
+
+   * - Step
+     - Frame
+     - Outcome
+   * - 1
+     - Invalid queue ID
+     - Dropped, reason 1 (invalid queue)
+   * - 2
+     - Regular queue with QCFG.enable clear
+     - Dropped, reason 2 (disabled)
+   * - 3
+     - Express queue of port p
+     - Dropped, reason 7, when port p already holds 16 reserved express
+       entries. Dropped, reason 8, when the express pool has fewer than
+       ceil(EXPRESS_MAX_LEN / 64) cells free. Otherwise admitted to the
+       express pool and one entry reserved
+   * - 4
+     - Lossless: ``prio`` equals the priority of an enabled lossless class c
+     - Pair (in_port, c). Admitted to the shared pool when the pair's shared
+       count is below XOFF_THRESH and the shared pool has at least 144 cells
+       free. Otherwise admitted to the headroom pool when the pair's headroom
+       count is below HEADROOM. Otherwise dropped, reason 6 (headroom)
+   * - 5
+     - Lossy, any other frame
+     - Dropped, reason 3, when the shared pool has fewer than 144 cells free.
+       Dropped, reason 4, when the queue's cell count is at or above its
+       dynamic threshold. Dropped, reason 5, when WRED drops it. Otherwise
+       admitted to the shared pool
+
+The shared pool's free count is SHARED_LIMIT - SHARED_USED, or zero when that is
+negative. The express pool's free count is EXPRESS_LIMIT - EXPRESS_USED. An
+express entry is reserved at the decision and freed when the express frame
+starts on egress, so two express frames in quick succession never share one
+entry.
+
+4.2 Pools and counts
+--------------------
+
+The shared, headroom and express pools and the per-pair counts are charged one
+cell for each kept beat of an admitted frame as the beat is accepted. The pair
+index is i = 2 x in_port + c. A lossless frame in the shared pool adds to its
+pair's shared count, and a frame in the headroom pool to its pair's headroom
+count.
+
+Each regular queue has a cell count, which is charged with the frame's cells
+when its last beat is accepted. A decision sees the count of every earlier frame
+of its queue.
+
+The shared pool size is set by software. With every pair enabled it should be
+16,384 cells less the sum over enabled pairs of (HEADROOM + G) and less
+EXPRESS_LIMIT, where G is the pair's port maximum frame in cells. A pair then
+always has room to complete a frame admitted to its headroom.
+
+4.3 Dynamic threshold
+---------------------
+
+The queue's threshold is the shared pool's free count scaled by alpha. With the
+queue's 4-bit alpha code a, the threshold is free x 2^(a - 8), computed by
+shifting: free << (a - 8) when a is 8 or more, and free >> (8 - a) otherwise.
+The frame is dropped when the queue's cell count is at or above the threshold.
+
+4.4 WRED
+--------
+
+WRED applies to lossy frames of a queue whose QCFG.wred_en is set. Each queue
+has an average, a 23-bit value with 8 fraction bits, zero after reset. At every
+decision for a regular queue that passes steps 1 and 2, lossless and lossy
+alike, the average is updated with the profile's weight w:
+
+   avg = avg + (((count << 8) - avg) >>> w)
+
+where count is the queue's cell count and the shift is arithmetic. The test
+then uses the integer part A = avg >> 8 and the profile's values for the
+frame's color (reserved color 3 uses the red values).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Outcome
+   * - A < MIN
+     - Pass
+   * - A >= MAX
+     - Drop
+   * - Otherwise
+     - Drop when (A - MIN) x SLOPE, taken to full precision, is greater than
+       the LFSR value
+
+The LFSR is a 32-bit Galois register. Its next value is (L >> 1) XOR
+0x8020_0003 when bit 0 of L is set, and L >> 1 otherwise. It steps once after
+every admission decision, whatever the outcome, and the test uses the value
+before the step. Its reset value is 1, and it can be read and written at
+ADM_LFSR (writing zero stores 1).
+
+4.5 Lossless pairs and XOFF
+---------------------------
+
+Each pair has an XOFF state. XOFF is asserted when the pair's shared count
+reaches XOFF_THRESH or its headroom count is above zero. It is released when
+the shared count is at or below XON_THRESH and the headroom count is zero. The
+state drives ``pfc_xoff`` bit (in_port, prio of class c). The output changes
+within 8 cycles of the accepted beat or release that crosses the threshold.
+XOFF_COUNT counts the assertions, and HEADROOM_HWM holds the highest headroom
+count since it was last cleared.
+
+The headroom reserve R of a pair, in cells, must cover the upstream response
+time T (up to 4 us) and the XOFF latency L (8 cycles, 22.2 ns):
+
+   R = 2 x ceil(rate x (T + L) / (85 bytes x 8)) + G
+
+This counts two cells for every 85 bytes of wire time, the worst case of
+65-byte frames, plus one maximum frame (G cells) that may be in transmission.
+For a 25 Gb/s port, T = 4 us and G = 144, R is 440 cells. No lossless frame is
+dropped while its pair's headroom count is below R.
+
+4.6 Release
+-----------
+
+When the last cell of a frame has been read for egress, its cells are released.
+The frame's pool is reduced by its cell count, and so is its pair count (the
+shared count of a lossless frame in the shared pool, the headroom count of a
+frame in the headroom pool) and, for a regular queue, its queue's cell count.
+The lossless classes must not be changed while lossless frames are buffered.
+
+5. Egress
+=========
+
+5.1 Beats
+---------
+
+Each frame leaves as its cells in order, one beat per cell, with
+``m_axis_tlast`` on the last. ``m_axis_tkeep`` is all ones except on the last
+beat, where its low bits cover the byte count of the last cell (all zero when
+that count is zero). ``m_axis_tdest`` is the egress port. ``m_axis_tuser`` is
+{timestamp, express, error}: the timestamp is the ingress timestamp bit for bit
+for express frames and zero otherwise, express marks an express frame, and
+error marks a frame in error (section 3). Beats of frames for different ports
+may interleave. The AXI4-Stream rules hold under any ``m_axis_tready`` pattern.
+
+5.2 Credits
+-----------
+
+Each port has a credit count, which is the space in its MAC transmit FIFO in
+beats. Every beat that the block reads for a port takes one credit, and every
+``credit_return`` pulse on an enabled port gives one back. A return that would
+take the count above the port's limit leaves it at the limit and sets the
+port's sticky bit in CREDIT_ERR.
+
+Every port is disabled after reset. Writing PORT_CTRL with enable set, when it
+was clear, loads the credit count with the limit. Returns on a disabled port
+are ignored. Software must flush the port's MAC transmit FIFO, including any
+partial frame, before it enables the port. A disabled port starts no frame, and
+a frame already started finishes.
+
+5.3 Frame start and express frames
+----------------------------------
+
+A frame starts on its port only when the read of its first cell is granted,
+which needs a credit. At that moment, if the port's express queue holds a frame
+and the port's express cap bucket is not negative, the express frame starts.
+Otherwise the oldest scheduled frame waiting for the port whose priority is not
+paused at that moment starts. Express frames of a port leave in arrival order.
+
+A sync frame therefore waits only for the frame already started on its port.
+From the acceptance of its SOP beat to the presentation of its first egress
+beat, an express frame waits at most 120 cycles plus the time the port needs
+to send the frame in progress at its credit rate, when its cap allows it and
+``m_axis_tready`` is high.
+
+The block reads at most one cell per cycle, at most one cell per port every
+four cycles, and never the last cell of two frames in consecutive cycles. One
+port can thus carry 46 Gb/s.
+
+6. Scheduling
+=============
+
+6.1 Hierarchy
+-------------
+
+Port p owns sites PORT_SITES[p].first to PORT_SITES[p].last. Site s owns
+services SITE_SERVICES[s].first to SITE_SERVICES[s].last, and each service also
+names its parent site in SERVICE_PARENT. Service v owns queues 8v to 8v + 7.
+Queue index k = q mod 8 has egress priority PRIO_MAP[k], which is the priority
+tested against ``pfc_pause`` and used to pick the port's descriptor FIFO. The
+ranges and parents must agree (section 12).
+
+6.2 Eligibility
+---------------
+
+A queue is eligible when it holds a frame, its priority is not paused on its
+port and the port's descriptor FIFO for that priority has room. Each port has
+one such FIFO per priority, of depth 2. A service or site is in its committed
+state when its CIR and PIR buckets are both non-negative and its CIR rate is
+not zero, and in its excess state when only its PIR bucket is non-negative and
+its PIR rate is not zero. A node with a negative PIR bucket is not eligible.
+
+6.3 Policies
+------------
+
+A service serves its queues 0 and 1 by strict priority, queue 0 first, and
+queues 2 to 7 by DWRR with a per-queue quantum.
+
+A site serves its services, and a port its sites, as follows. Children in their
+committed state are served first, in round robin. Children in their excess
+state are then served by DWRR with a per-node quantum. A port is ready when it
+is enabled, has eligible work and its PIR bucket is non-negative. Ready ports
+whose CIR bucket is non-negative are served first, then the other ready ports,
+each group in round robin.
+
+DWRR works on a signed deficit per child. The child at the DWRR pointer is
+served while its deficit is positive. Each frame it sends in its excess state
+takes its length from the deficit. When a frame leaves the deficit at zero or
+below, the child's quantum is added for its next turn and the pointer moves on,
+so an overdraft is carried. A child whose deficit is still zero or below when
+its turn comes gets another quantum and is passed over. A child that becomes
+empty loses a positive deficit. Quanta should be at least the maximum frame
+length. Smaller quanta give the same shares at a lower decision rate.
+
+Frames picked in a node's committed state are not charged to its deficit, so
+committed traffic does not use up the node's share of the excess.
+
+6.4 Pause
+---------
+
+Pause masks eligibility at every level, so a paused priority is not scheduled.
+Descriptors already waiting in a port's FIFO when its priority is paused stay
+there until the pause is released, and only the frame already started
+continues.
+
+6.5 Rate
+--------
+
+The scheduler makes one decision a slot (180 M decisions/s) and one port can
+take a decision every four slots (45 M decisions/s), so four ports at 25 Gb/s
+with 64-byte frames fill every slot.
+
+A site whose service vector has gone stale (for example after a topology
+change) can cost a decision, which is counted in VMISS. In a steady
+configuration no decision is lost.
+
+7. Shaping
+==========
+
+7.1 Buckets
+-----------
+
+Every port, site and service node has a committed (CIR) and a peak (PIR) token
+bucket, and each express queue has a cap bucket. A rate register holds bytes
+per core cycle x 2^26, so 64 kb/s is 1,491 units and keeps better than 0.1%
+resolution. A bucket holds bytes with 26 fraction bits and saturates at its
+burst. A rate of zero adds no tokens, and the node is then never in the state
+that the bucket gates.
+
+Buckets are refreshed round robin, each with RATE x P tokens for its period P:
+service buckets every 64 cycles, site buckets every 32, port and express
+buckets every 16.
+
+7.2 Charging
+------------
+
+At each scheduling decision the frame length plus the port's OVERHEAD is taken
+from the PIR buckets of the port, site and service, and from the CIR bucket of
+each of them that was picked in its committed state. When an express frame
+starts, its length plus OVERHEAD is taken from its cap bucket and from the
+port's PIR bucket, which may go negative. Express frames never wait for the
+port bucket.
+
+7.3 Accuracy
+------------
+
+With refresh period P, a backlogged node shaped at rate r sends within one
+maximum frame plus 2 x r x P bytes of its rate over any window. For a service
+at 10 Gb/s that is one frame plus 444 bytes.
+
+7.4 Changes under traffic
+-------------------------
+
+A rate or burst written while the node is backlogged takes effect at the node's
+next refresh, and the bucket is then clamped to the new burst. A refresh and a
+charge of the same bucket never lose either update.
+
+8. Registers
+============
+
+8.1 Access
+----------
+
+Registers are 32 bits wide at word-aligned byte addresses. Bits 19:16 of
+``paddr`` select a window, and addresses with bits 19:18 equal to 2 select the
+per-queue statistics. Reserved bits read zero and ignore writes.
+
+ID, STATUS and SCRATCH are in the APB domain and answer at once, even while the
+core is in reset. Every other register is in the core domain. A core access
+crosses to the core, one at a time, and completes within 8 ``pclk`` cycles plus
+96 ``clk`` cycles, even under full traffic.
+
+``pslverr`` is set for an unmapped address, a write to a read-only register,
+and any core access while the core is in reset or in its post-reset sweep
+(STATUS.ready clear). A write that gets ``pslverr`` changes nothing.
+
+8.2 Global window
+-----------------
+
+The global window is at 0x0_0000, as listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0000
+     - ID
+     - RO
+     - 0x4251_5401
+     - Block identifier
+   * - 0x0004
+     - STATUS
+     - RO
+     - 0
+     - Bit 0 ready: the core is out of reset and has finished its sweep
+   * - 0x0008
+     - SCRATCH
+     - RW
+     - 0
+     - Free for software
+   * - 0x000C
+     - FREE_CELLS
+     - RO
+     - 16,384
+     - Cells on the free lists
+   * - 0x0100 + 8r
+     - DROP_COUNT[r]
+     - RO
+     - 0
+     - Frames dropped for reason r (1 to 8), low and high word
+   * - 0x0200 + 32p
+     - TX_FRAMES[p]
+     - RO
+     - 0
+     - Frames sent on port p, low and high word
+   * - 0x0208 + 32p
+     - TX_BYTES[p]
+     - RO
+     - 0
+     - Bytes sent on port p (48 bits), low and high word
+   * - 0x0210 + 32p
+     - EXPRESS_FRAMES[p]
+     - RO
+     - 0
+     - Express frames sent on port p, low and high word
+
+8.3 Admission window
+--------------------
+
+The admission window is at 0x1_0000, as listed in the following table. Pair i
+is lossless class c (0 or 1) of ingress port p, with i = 2p + c.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0000
+     - LOSSLESS
+     - RW
+     - 0
+     - Bits 2:0 class 0 priority, bit 3 class 0 enable, bits 6:4 class 1
+       priority, bit 7 class 1 enable
+   * - 0x0004
+     - SHARED_LIMIT
+     - RW
+     - 14,336
+     - Shared pool size in cells (bits 14:0)
+   * - 0x0008
+     - EXPRESS_LIMIT
+     - RW
+     - 2,048
+     - Express pool size in cells (bits 14:0)
+   * - 0x000C
+     - EXPRESS_MAX_LEN
+     - RW
+     - 2,048
+     - Express frame limit in bytes (bits 13:0)
+   * - 0x0010
+     - SHARED_USED
+     - RO
+     - 0
+     - Cells in the shared pool
+   * - 0x0014
+     - HEADROOM_USED
+     - RO
+     - 0
+     - Cells in the headroom pool
+   * - 0x0018
+     - EXPRESS_USED
+     - RO
+     - 0
+     - Cells in the express pool
+   * - 0x001C
+     - LFSR
+     - RW
+     - 1
+     - WRED random value
+   * - 0x0040 + 4p
+     - PORT_MAX_LEN[p]
+     - RW
+     - 9,216
+     - Ingress port maximum frame in bytes (bits 13:0)
+   * - 0x0100 + 16i
+     - XOFF_THRESH[i]
+     - RW
+     - 0x7FFF
+     - Shared count that asserts XOFF (bits 14:0)
+   * - 0x0104 + 16i
+     - XON_THRESH[i]
+     - RW
+     - 0
+     - Shared count at or below which XOFF is released (bits 14:0)
+   * - 0x0108 + 16i
+     - HEADROOM[i]
+     - RW
+     - 0
+     - Headroom reserve R in cells (bits 14:0)
+   * - 0x010C + 16i
+     - PAIR_STATUS[i]
+     - RO
+     - 0
+     - Bits 14:0 shared count, bits 30:16 headroom count, bit 31 XOFF
+   * - 0x0300 + 16i
+     - XOFF_COUNT[i]
+     - RO
+     - 0
+     - XOFF assertions
+   * - 0x0304 + 16i
+     - HEADROOM_HWM[i]
+     - RW
+     - 0
+     - Highest headroom count. Any write clears it
+   * - 0x0400 + 64f + 16k
+     - WRED_MIN[f][k]
+     - RW
+     - 0x7FFF
+     - Profile f, color k (0 green, 1 yellow, 2 red), bits 14:0
+   * - 0x0404 + 64f + 16k
+     - WRED_MAX[f][k]
+     - RW
+     - 0x7FFF
+     - Bits 14:0
+   * - 0x0408 + 64f + 16k
+     - WRED_SLOPE[f][k]
+     - RW
+     - 0
+     - Bits 31:0
+   * - 0x0430 + 64f
+     - WRED_WEIGHT[f]
+     - RW
+     - 0
+     - Bits 3:0
+
+8.4 Queue configuration window
+------------------------------
+
+QCFG[q] for regular queue q is at 0x2_0000 + 4q. Its fields are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Description
+   * - 0
+     - enable
+     - 1
+     - Frames to a disabled queue are dropped
+   * - 4:1
+     - alpha
+     - 8
+     - Dynamic threshold code, alpha = 2^(code - 8)
+   * - 8:5
+     - profile
+     - 0
+     - WRED profile
+   * - 9
+     - wred_en
+     - 0
+     - WRED applies to the queue's lossy frames
+
+8.5 Scheduler window
+--------------------
+
+The scheduler window is at 0x3_0000, as listed in the following table. The
+reset topology gives each port 16 sites, each site 4 services, and each
+service its matching parent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0000
+     - PRIO_MAP
+     - RW
+     - 0xFAC688
+     - Bits 3k+2:3k give the priority of queue index k
+   * - 0x0004
+     - VMISS
+     - RO
+     - 0
+     - Decisions lost to a stale site vector
+   * - 0x0040 + 4p
+     - PORT_SITES[p]
+     - RW
+     - 16p, 16p + 15
+     - Bits 7:0 first site, bits 15:8 last site
+   * - 0x0400 + 4s
+     - SITE_SERVICES[s]
+     - RW
+     - 4s, 4s + 3
+     - Bits 9:0 first service, bits 25:16 last service
+   * - 0x0800 + 4s
+     - SITE_QUANTUM[s]
+     - RW
+     - 9,216
+     - Bytes (bits 19:0)
+   * - 0x1000 + 4v
+     - SERVICE_PARENT[v]
+     - RW
+     - v / 4
+     - Parent site (bits 7:0)
+   * - 0x2000 + 4v
+     - SERVICE_QUANTUM[v]
+     - RW
+     - 9,216
+     - Bytes (bits 19:0)
+   * - 0x8000 + 4q
+     - QUEUE_QUANTUM[q]
+     - RW
+     - 9,216
+     - Bytes (bits 19:0), for q mod 8 from 2 to 7. Other entries read zero and
+       ignore writes
+
+8.6 Shaper window
+-----------------
+
+The shaper window is at 0x4_0000, as listed in the following table. Node n is
+port n for n below 16, site n - 16 for n from 16 to 271, and service n - 272
+for n from 272 to 1,295.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0000 + 16n
+     - CIR_RATE[n]
+     - RW
+     - 0
+     - Bytes per cycle x 2^26
+   * - 0x0004 + 16n
+     - CIR_BURST[n]
+     - RW
+     - 0
+     - Bytes (bits 19:0)
+   * - 0x0008 + 16n
+     - PIR_RATE[n]
+     - RW
+     - 0xFFFF_FFFF
+     - Bytes per cycle x 2^26
+   * - 0x000C + 16n
+     - PIR_BURST[n]
+     - RW
+     - 16,383
+     - Bytes (bits 19:0)
+   * - 0x6000 + 16p
+     - XCAP_RATE[p]
+     - RW
+     - 0xFFFF_FFFF
+     - Express cap of port p
+   * - 0x6004 + 16p
+     - XCAP_BURST[p]
+     - RW
+     - 16,383
+     - Bytes (bits 19:0)
+   * - 0x7000 + 4p
+     - OVERHEAD[p]
+     - RW
+     - 20
+     - Bytes added to each frame of port p when charged (bits 7:0)
+   * - 0x8000 + 16n
+     - CIR_LEVEL[n]
+     - RO
+     - burst
+     - Whole bytes, signed
+   * - 0x8004 + 16n
+     - PIR_LEVEL[n]
+     - RO
+     - burst
+     - Whole bytes, signed
+   * - 0xE000 + 16p
+     - XCAP_LEVEL[p]
+     - RO
+     - burst
+     - Whole bytes, signed
+
+Buckets start full after reset.
+
+8.7 Dequeue window
+------------------
+
+The dequeue window is at 0x5_0000, as listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0000 + 4p
+     - PORT_CTRL[p]
+     - RW
+     - 0x2000
+     - Bit 0 enable, bits 15:8 credit limit in beats (1 to 255)
+   * - 0x0040 + 4p
+     - CREDITS[p]
+     - RO
+     - 0
+     - Current credit count
+   * - 0x0080
+     - CREDIT_ERR
+     - RW1C
+     - 0
+     - Bit p set by a credit return beyond port p's limit
+
+8.8 Per-queue statistics
+------------------------
+
+The counters of regular queue q are at 0x8_0000 + 32q, as listed in the
+following table. Express queues have no per-queue counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Width
+     - Description
+   * - +0x00, +0x04
+     - ACCEPTED
+     - 32
+     - Frames admitted
+   * - +0x08, +0x0C
+     - DROPPED
+     - 32
+     - Frames dropped at steps 2 to 5
+   * - +0x10, +0x14
+     - TX_FRAMES
+     - 32
+     - Frames sent
+   * - +0x18, +0x1C
+     - TX_BYTES
+     - 48
+     - Bytes sent
+
+Every statistic is read-only, starts at zero and wraps. Reading a low word
+captures the high word of the same counter, and reading any high word returns
+the value captured by the latest low-word read, so a counter is read
+consistently as low then high. A frame is counted as sent when its last cell is
+read. Frames to an invalid queue count only in DROP_COUNT.
+
+9. Resets and initialization
+============================
+
+After ``rst_n`` is released the core sweeps its RAM-held state (free lists,
+queue state, counts, averages, deficits, buckets, statistics) to its reset
+values, which takes about 8,200 cycles, and then sets STATUS.ready. Until then
+``s_axis_tready`` is low and every core access gets ``pslverr``. While
+``rst_n`` is asserted ``m_axis_tvalid`` and every ``pfc_xoff`` bit are low.
+
+A reset of the core domain alone returns the core and its configuration to
+reset values and discards every buffered frame. The upstream and MAC side must
+treat it as a link reset: a frame in progress on ingress must be restarted from
+its SOP, and each port's MAC FIFO must be flushed before software enables the
+port again. An APB access that is in flight when the core resets completes with
+``pslverr``.
+
+A reset of the APB domain alone leaves the core, its configuration and its
+traffic untouched. A core access in flight when ``presetn`` is asserted is
+either completed or dropped in the core, and never repeated. The first access
+after either reset completes normally.
+
+10. Concurrent operations
+=========================
+
+The following table gives the outcome wherever two operations can meet on one
+state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Operations
+     - Outcome
+   * - Enqueue and pop of one queue in adjacent slots
+     - The result of their issue order. A pop never returns a frame twice and
+       an enqueued frame is never lost
+   * - Release and admission decision on one pool or queue count
+     - Each is applied once. A decision may or may not see a release of the
+       window in section 4.1
+   * - Shaper refresh and charge of one bucket
+     - Both are applied
+   * - Rate or burst write and refresh of its node
+     - The new value applies from the node's next refresh
+   * - Statistics event and APB read of one counter
+     - The read returns the value before or after the event
+   * - QCFG or threshold write and a decision
+     - The decision uses the old or the new value. Later decisions use the new
+       value
+   * - Topology, quantum or PRIO_MAP write under traffic
+     - Decisions in flight may use the old value. No frame is lost or
+       duplicated
+   * - ``pfc_pause`` change and frame start on one port
+     - The pause value of the cycle of the first cell's read grant applies
+   * - ``credit_return`` and a beat read on one port in one cycle
+     - Both are applied
+   * - PORT_CTRL enable write and traffic
+     - The credit count is loaded in the cycle of the write. Returns before it
+       are ignored
+
+11. Errors
+==========
+
+Every error is counted and none stops the block, as listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Invalid queue ID, disabled queue
+     - Frame dropped, DROP_COUNT by reason
+   * - Shared pool, threshold, WRED, express FIFO, express pool
+     - Frame dropped, DROP_COUNT by reason
+   * - Headroom exhausted
+     - Frame dropped, DROP_COUNT reason 6
+   * - Oversize frame, bad ``tkeep``
+     - Frame cut at the limit or its bad beats kept, egress error bit set
+   * - Credit return beyond the limit
+     - Count saturates, CREDIT_ERR bit set
+   * - Unmapped or read-only address, core access during reset or sweep
+     - ``pslverr``
+   * - Inconsistent site or service ranges
+     - Scheduling order undefined. No cell is lost or duplicated, and every
+       queued frame leaves once the configuration is consistent
+
+12. Configuration rules
+=======================
+
+The following rules must hold for the scheduling policies to apply as stated.
+Each port's site range must lie inside 0 to 255 and not overlap another port's,
+and each site's service range likewise inside 0 to 1,023. A service's parent
+must be the site whose range contains it. Ranges may be empty (first above
+last). Queues of a service outside every range are never scheduled.
