@@ -456,8 +456,10 @@ served while its deficit is positive. Each frame it sends in its excess state
 takes its length from the deficit. When a frame leaves the deficit at zero or
 below, the child's quantum is added for its next turn and the pointer moves on,
 so an overdraft is carried. A child whose deficit is still zero or below when
-its turn comes gets another quantum and is passed over. A child that becomes
-empty loses a positive deficit. Quanta should be at least the maximum frame
+its turn comes gets another quantum and is passed over. When a child becomes
+empty its turn ends, and its deficit becomes the lesser of its deficit and
+zero, plus its quantum. Every deficit starts at 9,216 after reset, and a
+quantum of zero acts as one byte. Quanta should be at least the maximum frame
 length. Smaller quanta give the same shares at a lower decision rate.
 
 Frames picked in a node's committed state are not charged to its deficit, so
