@@ -1,0 +1,347 @@
+// ============================================================================
+// bqt_sched_commit.sv
+// Commit stage: pop, charge, deficits and pointers
+// ============================================================================
+
+module bqt_sched_commit
+  import bqt_pkg::*;
+  import bqt_sched_pkg::*;
+#(
+    parameter bqt_cfg_t CFG       = BQT_CFG_FULL,
+    parameter type      pop_req_t = bqt_pop_req_t,
+    parameter type      charge_t  = bqt_charge_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Queue stage and C1 inputs
+    input queue_dec_t                                   queue_dec,
+    input logic       [   CFG.ports-1:0][NUM_PRIOS-1:0] pfc_pause,
+    input logic       [   CFG.ports-1:0][NUM_PRIOS-1:0] port_room,
+    input logic       [   NUM_PRIOS-1:0]                others_work,
+    input logic                                         others_any,
+    input logic       [CFG.services-1:0]                service_pir_ok,
+    input logic       [  SVC_QUEUES-1:0][   PRIO_W-1:0] prio_map,
+
+    // C1 outputs
+    output pop_req_t                                       pop_req,
+    output charge_t                                        charge,
+    output logic                                           issue_valid,
+    output logic          [     PORT_W-1:0]                issue_port,
+    output logic          [     PRIO_W-1:0]                issue_prio,
+    output logic                                           vmiss,
+    output site_rewrite_t                                  site_rewrite,
+    output logic          [POP_HISTORY-1:0]                recent_pop_valid,
+    output logic          [POP_HISTORY-1:0][SERVICE_W-1:0] recent_pop_service,
+
+    // C2 outputs
+    output logic                             site_state_we,
+    output logic             [   SITE_W-1:0] site_state_addr,
+    output site_state_t                      site_state_wdata,
+    output logic                             service_state_we,
+    output logic             [SERVICE_W-1:0] service_state_addr,
+    output service_state_t                   service_state_wdata,
+    output service_state_t                   service_state_wmask,
+    output site_ptr_update_t                 site_ptr_update,
+    output logic                             done_valid,
+    output logic             [   PORT_W-1:0] done_port
+);
+
+  localparam int unsigned PIDX_W = index_width(CFG.ports);
+  localparam int unsigned VIDX_W = index_width(CFG.services);
+
+  // ==========================================================================
+  // C1 commit test, pop and charge
+  // ==========================================================================
+
+  logic                  alive;
+  logic                  commit;
+  logic [    PIDX_W-1:0] port_index;
+  logic [SVC_QUEUES-1:0] popped;
+  logic [SVC_QUEUES-1:0] queues_after;
+  logic                  queue_empty;
+  logic                  service_empty;
+
+  // Pause is tested again here because it may rise after the queue stage, and
+  // a pop of a paused priority must never be issued.
+  always_comb begin
+    port_index = PIDX_W'(queue_dec.port);
+    alive = queue_dec.valid && queue_dec.site_found && !queue_dec.site_skip &&
+        queue_dec.service_found;
+    commit = queue_dec.valid && queue_dec.pop && !pfc_pause[port_index][queue_dec.prio] &&
+        port_room[port_index][queue_dec.prio];
+    popped = '0;
+    popped[queue_dec.queue_index] = 1'b1;
+    queue_empty = commit && !queue_dec.more;
+    queues_after = queue_empty ? (queue_dec.queues & ~popped) : queue_dec.queues;
+    service_empty = commit && queues_after == '0;
+  end
+
+  always_comb begin
+    pop_req                  = '0;
+    pop_req.valid            = commit;
+    pop_req.queue            = QUEUE_W'({queue_dec.service, queue_dec.queue_index});
+    pop_req.port             = queue_dec.port;
+    pop_req.prio             = queue_dec.prio;
+
+    charge                   = '0;
+    charge.valid             = commit;
+    charge.port              = queue_dec.port;
+    charge.site              = queue_dec.site;
+    charge.service           = queue_dec.service;
+    charge.length            = queue_dec.length;
+    charge.port_committed    = queue_dec.port_committed;
+    charge.site_committed    = queue_dec.site_committed;
+    charge.service_committed = queue_dec.service_committed;
+  end
+
+  assign issue_valid = commit;
+  assign issue_port  = queue_dec.port;
+  assign issue_prio  = queue_dec.prio;
+  assign vmiss       = queue_dec.valid && queue_dec.miss;
+
+  // ==========================================================================
+  // C1 site work after the pop
+  // ==========================================================================
+
+  logic [NUM_PRIOS-1:0] service_work;
+
+  always_comb begin
+    service_work               = queues_to_prios(queues_after, prio_map);
+    site_rewrite.valid         = queue_dec.valid && queue_dec.site_found;
+    site_rewrite.site          = queue_dec.site;
+    site_rewrite.service_valid = queue_dec.service_found;
+    site_rewrite.service       = queue_dec.service;
+    site_rewrite.work          = others_work;
+    site_rewrite.service_only  = '0;
+    if (queue_dec.service_found) begin
+      if (service_pir_ok[VIDX_W'(queue_dec.service)]) begin
+        site_rewrite.work = others_work | service_work;
+      end
+      site_rewrite.service_only = service_work & ~others_work;
+    end
+  end
+
+  // ==========================================================================
+  // C1 deficit charges
+  // ==========================================================================
+
+  typedef struct packed {
+    logic                 valid;
+    logic [PORT_W-1:0]    port;
+    logic                 site_found;
+    logic [SITE_W-1:0]    site;
+    logic                 site_committed;
+    logic                 site_skip;
+    logic                 site_charge;
+    logic                 site_empty;
+    logic [QUANTUM_W-1:0] site_quantum;
+    logic [DEFICIT_W-1:0] site_deficit;
+    site_state_t          site_state;
+    logic                 alive;
+    logic [SERVICE_W-1:0] service;
+    logic                 service_committed;
+    logic                 service_skip;
+    logic                 service_charge;
+    logic                 service_empty;
+    logic [QUANTUM_W-1:0] service_quantum;
+    logic [DEFICIT_W-1:0] service_deficit;
+    logic [KIDX_W-1:0]    queue_index;
+    logic                 queue_skip;
+    logic                 queue_charge;
+    logic                 queue_empty;
+    logic [KIDX_W-1:0]    queue_ptr;
+    logic [QUANTUM_W-1:0] queue_quantum;
+    logic [DEFICIT_W-1:0] queue_deficit;
+    logic                 commit;
+  } commit_dec_t;
+
+  commit_dec_t                 c1_dec;
+  commit_dec_t                 c2_dec;
+  logic        [DEFICIT_W-1:0] length;
+
+  always_comb begin
+    length                   = DEFICIT_W'(queue_dec.length);
+    c1_dec.valid             = queue_dec.valid;
+    c1_dec.port              = queue_dec.port;
+    c1_dec.site_found        = queue_dec.site_found;
+    c1_dec.site              = queue_dec.site;
+    c1_dec.site_committed    = queue_dec.site_committed;
+    c1_dec.site_skip         = queue_dec.valid && queue_dec.site_skip;
+    c1_dec.site_charge       = commit && !queue_dec.site_committed;
+    c1_dec.site_empty        = service_empty && !others_any;
+    c1_dec.site_quantum      = queue_dec.site_quantum;
+    c1_dec.site_deficit      = queue_dec.site_state.deficit;
+    c1_dec.site_state        = queue_dec.site_state;
+    c1_dec.alive             = alive;
+    c1_dec.service           = queue_dec.service;
+    c1_dec.service_committed = queue_dec.service_committed;
+    c1_dec.service_skip      = queue_dec.service_skip;
+    c1_dec.service_charge    = commit && !queue_dec.service_committed;
+    c1_dec.service_empty     = service_empty;
+    c1_dec.service_quantum   = queue_dec.service_quantum;
+    c1_dec.service_deficit   = queue_dec.service_deficit;
+    c1_dec.queue_index       = queue_dec.queue_index;
+    c1_dec.queue_skip        = queue_dec.queue_skip;
+    c1_dec.queue_charge      = commit && queue_dec.queue_index >= DWRR_FIRST;
+    c1_dec.queue_empty       = queue_empty;
+    c1_dec.queue_ptr         = queue_dec.queue_ptr;
+    c1_dec.queue_quantum     = queue_dec.queue_quantum;
+    c1_dec.queue_deficit     = queue_dec.queue_deficit;
+    c1_dec.commit            = commit;
+    if (c1_dec.site_charge) begin
+      c1_dec.site_deficit = queue_dec.site_state.deficit - length;
+    end
+    if (c1_dec.service_charge) begin
+      c1_dec.service_deficit = queue_dec.service_deficit - length;
+    end
+    if (c1_dec.queue_charge) begin
+      c1_dec.queue_deficit = queue_dec.queue_deficit - length;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c2_dec <= '0;
+    end else begin
+      c2_dec <= c1_dec;
+    end
+  end
+
+  // ==========================================================================
+  // Pops not yet seen by the queue manager
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_pop_valid   <= '0;
+      recent_pop_service <= '0;
+    end else begin
+      recent_pop_valid   <= {recent_pop_valid[POP_HISTORY-2:0], commit};
+      recent_pop_service <= {recent_pop_service[POP_HISTORY-2:0], queue_dec.service};
+    end
+  end
+
+  // ==========================================================================
+  // C2 turn ends, credit and pointers
+  // ==========================================================================
+
+  logic                 site_turn_end;
+  logic [DEFICIT_W-1:0] site_deficit;
+  logic                 service_turn_end;
+  logic [DEFICIT_W-1:0] service_deficit;
+  logic                 queue_turn_end;
+  logic [DEFICIT_W-1:0] queue_deficit;
+  logic [   KIDX_W-1:0] queue_next;
+  logic [   KIDX_W-1:0] queue_ptr;
+  logic [SERVICE_W-1:0] service_committed_ptr;
+  logic [SERVICE_W-1:0] service_excess_ptr;
+
+  always_comb begin
+    site_turn_end = c2_dec.site_skip ||
+        (c2_dec.site_charge && !deficit_positive(c2_dec.site_deficit)) ||
+        (c2_dec.commit && c2_dec.site_empty);
+    site_deficit = site_turn_end ? deficit_next_turn(c2_dec.site_deficit, c2_dec.site_quantum) :
+        c2_dec.site_deficit;
+
+    service_turn_end = c2_dec.service_skip ||
+        (c2_dec.service_charge && !deficit_positive(c2_dec.service_deficit)) ||
+        (c2_dec.commit && c2_dec.service_empty);
+    service_deficit = service_turn_end ?
+        deficit_next_turn(c2_dec.service_deficit, c2_dec.service_quantum) : c2_dec.service_deficit;
+
+    queue_turn_end = c2_dec.queue_skip ||
+        (c2_dec.queue_charge && (!deficit_positive(c2_dec.queue_deficit) || c2_dec.queue_empty));
+    queue_deficit = queue_turn_end ? deficit_next_turn(c2_dec.queue_deficit, c2_dec.queue_quantum) :
+        c2_dec.queue_deficit;
+    queue_next = (c2_dec.queue_index == DWRR_LAST) ? DWRR_FIRST : c2_dec.queue_index + 1'b1;
+
+    if (c2_dec.queue_skip || (c2_dec.queue_charge && queue_turn_end)) begin
+      queue_ptr = queue_next;
+    end else if (c2_dec.queue_charge) begin
+      queue_ptr = c2_dec.queue_index;
+    end else begin
+      queue_ptr = c2_dec.queue_ptr;
+    end
+
+    service_committed_ptr = c2_dec.site_state.committed_ptr;
+    if (c2_dec.commit && c2_dec.service_committed) begin
+      service_committed_ptr = c2_dec.service + 1'b1;
+    end
+    if (c2_dec.service_skip || (c2_dec.service_charge && service_turn_end)) begin
+      service_excess_ptr = c2_dec.service + 1'b1;
+    end else if (c2_dec.service_charge) begin
+      service_excess_ptr = c2_dec.service;
+    end else begin
+      service_excess_ptr = c2_dec.site_state.excess_ptr;
+    end
+  end
+
+  // ==========================================================================
+  // C2 table writes
+  // ==========================================================================
+
+  always_comb begin
+    site_state_we                  = c2_dec.valid && c2_dec.site_found;
+    site_state_addr                = c2_dec.site;
+    site_state_wdata.committed_ptr = service_committed_ptr;
+    site_state_wdata.excess_ptr    = service_excess_ptr;
+    site_state_wdata.deficit       = site_deficit;
+
+    service_state_we               = c2_dec.valid && c2_dec.alive;
+    service_state_addr             = c2_dec.service;
+    service_state_wdata            = '0;
+    service_state_wmask            = '0;
+    service_state_wdata.deficit    = service_deficit;
+    service_state_wmask.deficit    = '1;
+    service_state_wdata.queue_ptr  = queue_ptr;
+    service_state_wmask.queue_ptr  = '1;
+    for (int unsigned i = 0; i < DWRR_QUEUES; i++) begin
+      if (c2_dec.queue_index == DWRR_FIRST + KIDX_W'(i)) begin
+        service_state_wdata.queue_deficit[i] = queue_deficit;
+        service_state_wmask.queue_deficit[i] = '1;
+      end
+    end
+
+    site_ptr_update.valid         = c2_dec.valid && c2_dec.site_found;
+    site_ptr_update.port          = c2_dec.port;
+    site_ptr_update.committed_we  = c2_dec.commit && c2_dec.site_committed;
+    site_ptr_update.committed_ptr = c2_dec.site + 1'b1;
+    site_ptr_update.excess_we     = c2_dec.site_skip || c2_dec.site_charge;
+    site_ptr_update.excess_ptr    = site_turn_end ? c2_dec.site + 1'b1 : c2_dec.site;
+
+    done_valid                    = c2_dec.valid;
+    done_port                     = c2_dec.port;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  bqt_sched_pop_not_paused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pop_req.valid |-> !pfc_pause[PIDX_W'(pop_req.port)][pop_req.prio])
+  else $error("pop of a paused priority");
+
+  bqt_sched_pop_with_charge :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_req.valid == charge.valid)
+  else $error("pop and charge out of step");
+
+  bqt_sched_pop_alive :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> alive && queue_dec.queue_found)
+  else $error("pop without a picked queue");
+
+  bqt_sched_pop_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_req.valid |=> !pop_req.valid)
+  else $error("two pops in consecutive cycles");
+
+  bqt_sched_deficit_after_charge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   c2_dec.service_charge && !service_turn_end |-> deficit_positive(
+      service_deficit
+  ))
+  else $error("service kept its turn without credit");
+`endif
+
+endmodule

@@ -1,0 +1,300 @@
+// ============================================================================
+// bqt_sched_elig.sv
+// Site and port work-per-priority bitmaps
+// ============================================================================
+
+module bqt_sched_elig
+  import bqt_pkg::*;
+  import bqt_sched_pkg::*;
+#(
+    parameter  bqt_cfg_t    CFG        = BQT_CFG_FULL,
+    parameter  type         enq_note_t = bqt_enq_note_t,
+    localparam int unsigned LANES      = sweep_lanes(CFG),
+    localparam int unsigned WORDS      = sweep_words(CFG),
+    localparam int unsigned WORD_W     = index_width(WORDS)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    // Queue and shaper state
+    input logic [cfg_queues(CFG)-1:0]             nonempty,
+    input logic [   CFG.services-1:0]             service_pir_ok,
+    input logic [      CFG.sites-1:0]             site_pir_ok,
+    input logic [     SVC_QUEUES-1:0][PRIO_W-1:0] prio_map,
+    input logic [      CFG.ports-1:0][SITE_W-1:0] port_first,
+    input logic [      CFG.ports-1:0][SITE_W-1:0] port_last,
+
+    // Enqueues and their parent lookup
+    input  enq_note_t                 enq_note,
+    output logic                      parent_read,
+    output logic      [SERVICE_W-1:0] parent_read_addr,
+    input  logic      [   SITE_W-1:0] parent_rdata,
+
+    // Parent sweep
+    output logic [WORD_W-1:0]             sweep_addr,
+    input  logic                          sweep_stall,
+    input  logic [ LANES-1:0][SITE_W-1:0] sweep_rdata,
+
+    // Decisions in Q and C1
+    input logic                          queue_stage_valid,
+    input logic          [SERVICE_W-1:0] queue_stage_service,
+    input logic                          commit_stage_valid,
+    input logic          [SERVICE_W-1:0] commit_stage_service,
+    input site_rewrite_t                 site_rewrite,
+
+    // Bitmaps
+    output logic [CFG.sites-1:0][NUM_PRIOS-1:0] site_work,
+    output logic [CFG.ports-1:0][NUM_PRIOS-1:0] port_work
+);
+
+  localparam int unsigned VIDX_W = index_width(CFG.services);
+  localparam int unsigned SIDX_W = index_width(CFG.sites);
+
+  // ==========================================================================
+  // Enqueue sets
+  // ==========================================================================
+
+  logic              enq_valid;
+  logic [VIDX_W-1:0] enq_service;
+  logic [PRIO_W-1:0] enq_prio;
+
+  assign parent_read      = init_done && enq_note.valid;
+  assign parent_read_addr = SERVICE_W'(enq_note.queue >> $clog2(SVC_QUEUES));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enq_valid   <= 1'b0;
+      enq_service <= '0;
+      enq_prio    <= '0;
+    end else begin
+      enq_valid   <= parent_read;
+      enq_service <= VIDX_W'(parent_read_addr);
+      enq_prio    <= prio_map[enq_note.queue[$clog2(SVC_QUEUES)-1:0]];
+    end
+  end
+
+  // ==========================================================================
+  // Sweep sets of conforming services with work
+  // ==========================================================================
+
+  logic [   WORD_W-1:0]                sweep_word;
+  logic                                sweep_valid;
+  logic [    LANES-1:0][NUM_PRIOS-1:0] lane_work_d;
+  logic [    LANES-1:0][NUM_PRIOS-1:0] lane_work_q;
+  logic                                commit_stage_valid_q;
+  logic [SERVICE_W-1:0]                commit_stage_service_q;
+
+  assign sweep_addr = sweep_word;
+
+  // The queue and shaper bits of a service lag its commit by two cycles, and
+  // a sweep lane lands one cycle after it is read. The sweep therefore leaves
+  // out the service of a decision in Q, C1 and C2, which the commit rewrite
+  // covers, instead of setting its site from stale bits.
+  always_comb begin
+    for (int unsigned i = 0; i < LANES; i++) begin
+      int unsigned service;
+      logic        served;
+      service = 32'(sweep_word) * LANES + i;
+      served = (queue_stage_valid && queue_stage_service == SERVICE_W'(service)) ||
+          (commit_stage_valid && commit_stage_service == SERVICE_W'(service)) ||
+          (commit_stage_valid_q && commit_stage_service_q == SERVICE_W'(service));
+      lane_work_d[i] = (service_pir_ok[service] && !served) ?
+          queues_to_prios(nonempty[service*SVC_QUEUES+:SVC_QUEUES], prio_map) : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_word             <= '0;
+      sweep_valid            <= 1'b0;
+      lane_work_q            <= '0;
+      commit_stage_valid_q   <= 1'b0;
+      commit_stage_service_q <= '0;
+    end else begin
+      sweep_valid            <= init_done && !sweep_stall;
+      lane_work_q            <= lane_work_d;
+      commit_stage_valid_q   <= commit_stage_valid;
+      commit_stage_service_q <= commit_stage_service;
+      if (init_done && !sweep_stall) begin
+        sweep_word <= (32'(sweep_word) == WORDS - 1) ? '0 : sweep_word + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sets per site
+  // ==========================================================================
+
+  logic [CFG.sites-1:0][NUM_PRIOS-1:0] sets;
+
+  always_comb begin
+    for (int unsigned s = 0; s < CFG.sites; s++) begin
+      sets[s] = '0;
+      for (int unsigned i = 0; i < LANES; i++) begin
+        if (sweep_valid && sweep_rdata[i] == SITE_W'(s)) begin
+          sets[s] |= lane_work_q[i];
+        end
+      end
+      if (enq_valid && parent_rdata == SITE_W'(s) && service_pir_ok[enq_service]) begin
+        sets[s][enq_prio] = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Commit rewrite and the conformance correction
+  // ==========================================================================
+
+  // A commit rewrites its site from the work after the pop, using the served
+  // service's conformance from before its own charge. Two cycles later the
+  // shaper shows the charge, and bits that only that service provided are
+  // cleared if it no longer conforms, except bits set by sweeps and enqueues
+  // in between.
+  typedef struct packed {
+    logic                 valid;
+    logic [SITE_W-1:0]    site;
+    logic                 service_valid;
+    logic [SERVICE_W-1:0] service;
+    logic [NUM_PRIOS-1:0] service_only;
+  } rewrite_t;
+
+  rewrite_t                                rewrite_c2;
+  rewrite_t                                rewrite_c3;
+  logic     [NUM_PRIOS-1:0]                sets_c2;
+  logic     [NUM_PRIOS-1:0]                sets_c3;
+  logic     [NUM_PRIOS-1:0]                work_c3;
+  logic     [NUM_PRIOS-1:0]                clear;
+  logic     [NUM_PRIOS-1:0]                corrected;
+  logic     [CFG.sites-1:0][NUM_PRIOS-1:0] site_work_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rewrite_c2 <= '0;
+      rewrite_c3 <= '0;
+      sets_c2    <= '0;
+      sets_c3    <= '0;
+      work_c3    <= '0;
+    end else begin
+      rewrite_c2 <= '{
+          valid: site_rewrite.valid,
+          site: site_rewrite.site,
+          service_valid: site_rewrite.service_valid,
+          service: site_rewrite.service,
+          service_only: site_rewrite.service_only
+      };
+      rewrite_c3 <= rewrite_c2;
+      sets_c2 <= sets[SIDX_W'(site_rewrite.site)];
+      sets_c3 <= sets_c2 | sets[SIDX_W'(rewrite_c2.site)];
+      work_c3 <= site_work_next[SIDX_W'(rewrite_c2.site)];
+    end
+  end
+
+  always_comb begin
+    clear = '0;
+    if (rewrite_c3.valid && rewrite_c3.service_valid &&
+        !service_pir_ok[VIDX_W'(rewrite_c3.service)]) begin
+      clear = rewrite_c3.service_only & ~sets_c3;
+    end
+    corrected = work_c3 & ~clear;
+  end
+
+  // ==========================================================================
+  // Site bitmaps
+  // ==========================================================================
+
+  // The site in C3 is also kept in work_c3, taken from its next value in C2,
+  // which keeps a wide select out of the port stage path.
+  always_comb begin
+    for (int unsigned s = 0; s < CFG.sites; s++) begin
+      logic [NUM_PRIOS-1:0] next;
+      next = site_work[s];
+      if (rewrite_c3.valid && rewrite_c3.site == SITE_W'(s)) begin
+        next = corrected;
+      end
+      if (site_rewrite.valid && site_rewrite.site == SITE_W'(s)) begin
+        next = site_rewrite.work;
+      end
+      site_work_next[s] = next | sets[s];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      site_work <= '0;
+    end else begin
+      site_work <= site_work_next;
+    end
+  end
+
+  // ==========================================================================
+  // Port bitmaps
+  // ==========================================================================
+
+  // The site in C2 is left out of the registered port vectors and added back
+  // in the next cycle with its corrected bits and the conformance that
+  // reflects its charge. The port stage then sees its own last decision.
+  logic [CFG.ports-1:0][NUM_PRIOS-1:0] port_others_d;
+  logic [CFG.ports-1:0][NUM_PRIOS-1:0] port_others_q;
+  logic [CFG.ports-1:0]                port_holds_d;
+  logic [CFG.ports-1:0]                port_holds_q;
+
+  always_comb begin
+    for (int unsigned p = 0; p < CFG.ports; p++) begin
+      port_others_d[p] = '0;
+      for (int unsigned s = 0; s < CFG.sites; s++) begin
+        if (SITE_W'(s) >= port_first[p] && SITE_W'(s) <= port_last[p] && site_pir_ok[s] &&
+            !(rewrite_c2.valid && rewrite_c2.site == SITE_W'(s))) begin
+          port_others_d[p] |= site_work[s];
+        end
+      end
+      port_holds_d[p] = rewrite_c2.valid && rewrite_c2.site >= port_first[p] &&
+          rewrite_c2.site <= port_last[p] && 32'(rewrite_c2.site) < CFG.sites;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_others_q <= '0;
+      port_holds_q  <= '0;
+    end else begin
+      port_others_q <= port_others_d;
+      port_holds_q  <= port_holds_d;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < CFG.ports; p++) begin
+      port_work[p] = port_others_q[p];
+      if (port_holds_q[p] && site_pir_ok[SIDX_W'(rewrite_c3.site)]) begin
+        port_work[p] |= corrected;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  bqt_sched_work_c3_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rewrite_c3.valid |-> work_c3 == site_work[SIDX_W'(rewrite_c3.site)])
+  else $error("kept work of the C3 site is stale");
+
+  bqt_sched_rewrite_site_exists :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   site_rewrite.valid |-> 32'(site_rewrite.site) < CFG.sites)
+  else $error("site rewrite outside the site table");
+
+  bqt_sched_sweep_period :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   init_done && !sweep_stall && 32'(sweep_word) == WORDS - 1 |=> sweep_word == '0)
+  else $error("parent sweep did not wrap");
+
+  bqt_sched_enq_during_init :
+  assert property (@(posedge clk) disable iff (!rst_n) enq_note.valid |-> init_done)
+  else $error("enqueue notice before the scheduler is ready");
+`endif
+
+endmodule

@@ -1,0 +1,219 @@
+// ============================================================================
+// bqt_sched_service.sv
+// Service stage and site work recompute
+// ============================================================================
+
+module bqt_sched_service
+  import bqt_pkg::*;
+  import bqt_sched_pkg::*;
+#(
+    parameter bqt_cfg_t CFG = BQT_CFG_FULL
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Site stage and site table data, both in V1
+    input site_dec_t   site_dec,
+    input site_cfg_t   site_cfg,
+    input site_state_t site_state,
+
+    // Eligibility
+    input logic [cfg_queues(CFG)-1:0]                nonempty,
+    input logic [   CFG.services-1:0]                service_cir_ok,
+    input logic [   CFG.services-1:0]                service_pir_ok,
+    input logic [      CFG.ports-1:0][NUM_PRIOS-1:0] port_mask,
+    input logic [     SVC_QUEUES-1:0][   PRIO_W-1:0] prio_map,
+
+    // Service table read in V2 and the result in Q
+    output logic                         service_read,
+    output logic         [SERVICE_W-1:0] service_read_index,
+    output service_dec_t                 service_dec,
+
+    // Work of the other services of the site, in C1
+    output logic [NUM_PRIOS-1:0] others_work,
+    output logic                 others_any
+);
+
+  localparam int unsigned PIDX_W = index_width(CFG.ports);
+  localparam int unsigned VIDX_W = index_width(CFG.services);
+  localparam int unsigned GROUP = (CFG.services < 32) ? CFG.services : 32;
+  localparam int unsigned GROUPS = (CFG.services + GROUP - 1) / GROUP;
+
+  // ==========================================================================
+  // V1 eligible services of the site
+  // ==========================================================================
+
+  logic                           site_valid;
+  site_cfg_t                      cfg;
+  site_state_t                    state;
+  logic                           skip;
+  logic        [  SVC_QUEUES-1:0] queue_mask;
+  logic        [CFG.services-1:0] eligible;
+  logic        [CFG.services-1:0] committed;
+
+  // Table data is forced to zero when no site was read, so that the search
+  // never sees the unknown contents of an idle read port.
+  always_comb begin
+    site_valid = site_dec.valid && site_dec.found;
+    cfg        = site_valid ? site_cfg : '0;
+    state      = site_valid ? site_state : '0;
+    skip       = site_valid && !site_dec.committed && !deficit_positive(state.deficit);
+    queue_mask = prios_to_queues(port_mask[PIDX_W'(site_dec.port)], prio_map);
+    for (int unsigned v = 0; v < CFG.services; v++) begin
+      eligible[v] = SERVICE_W'(v) >= cfg.first && SERVICE_W'(v) <= cfg.last &&
+          service_pir_ok[v] && (nonempty[v*SVC_QUEUES+:SVC_QUEUES] & queue_mask) != '0;
+    end
+    committed = eligible & service_cir_ok;
+  end
+
+  site_dec_t   v1_dec;
+  site_cfg_t   v1_cfg;
+  site_state_t v1_state;
+  logic        v1_skip;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v1_dec   <= '0;
+      v1_cfg   <= '0;
+      v1_state <= '0;
+      v1_skip  <= 1'b0;
+    end else begin
+      v1_dec   <= site_dec;
+      v1_cfg   <= cfg;
+      v1_state <= state;
+      v1_skip  <= skip;
+    end
+  end
+
+  // ==========================================================================
+  // V2 pick, committed services first
+  // ==========================================================================
+
+  logic                 committed_found;
+  logic [SERVICE_W-1:0] committed_index;
+  logic                 excess_found;
+  logic [SERVICE_W-1:0] excess_index;
+  logic                 v1_site;
+  logic [   VIDX_W-1:0] pick_index;
+
+  bqt_sched_pick #(
+      .COUNT  (CFG.services),
+      .GROUP  (GROUP),
+      .INDEX_W(SERVICE_W)
+  ) u_pick (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .committed      (committed),
+      .eligible       (eligible),
+      .committed_ptr  (state.committed_ptr),
+      .excess_ptr     (state.excess_ptr),
+      .committed_found(committed_found),
+      .committed_index(committed_index),
+      .excess_found   (excess_found),
+      .excess_index   (excess_index)
+  );
+
+  assign v1_site            = v1_dec.valid && v1_dec.found;
+  assign service_read       = v1_site && excess_found;
+  assign service_read_index = committed_found ? committed_index : excess_index;
+  assign pick_index         = VIDX_W'(service_read_index);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      service_dec <= '0;
+    end else begin
+      service_dec.valid          <= v1_dec.valid;
+      service_dec.port           <= v1_dec.port;
+      service_dec.port_committed <= v1_dec.port_committed;
+      service_dec.site_found     <= v1_site;
+      service_dec.site           <= v1_dec.site;
+      service_dec.site_committed <= v1_dec.committed;
+      service_dec.site_skip      <= v1_skip;
+      service_dec.site_cfg       <= v1_cfg;
+      service_dec.site_state     <= v1_state;
+      service_dec.found          <= service_read;
+      service_dec.service        <= service_read_index;
+      service_dec.committed      <= committed_found;
+      service_dec.miss           <= v1_site && !v1_skip && !excess_found;
+      service_dec.queues         <= nonempty[32'(pick_index)*SVC_QUEUES+:SVC_QUEUES];
+    end
+  end
+
+  // ==========================================================================
+  // Recompute level 1, other services by group
+  // ==========================================================================
+
+  logic [CFG.services-1:0][SVC_QUEUES-1:0] member_queues;
+  logic [CFG.services-1:0]                 member_any;
+  logic [      GROUPS-1:0][SVC_QUEUES-1:0] group_queues_d;
+  logic [      GROUPS-1:0][SVC_QUEUES-1:0] group_queues_q;
+  logic [      GROUPS-1:0]                 group_any_d;
+  logic [      GROUPS-1:0]                 group_any_q;
+
+  always_comb begin
+    for (int unsigned v = 0; v < CFG.services; v++) begin
+      logic member;
+      logic [SVC_QUEUES-1:0] queues;
+      member = SERVICE_W'(v) >= service_dec.site_cfg.first &&
+          SERVICE_W'(v) <= service_dec.site_cfg.last &&
+          !(service_dec.found && service_dec.service == SERVICE_W'(v));
+      queues = nonempty[v*SVC_QUEUES+:SVC_QUEUES];
+      member_queues[v] = (member && service_pir_ok[v]) ? queues : '0;
+      member_any[v] = member && queues != '0;
+    end
+    group_queues_d = '0;
+    group_any_d    = '0;
+    for (int unsigned v = 0; v < CFG.services; v++) begin
+      group_queues_d[v/GROUP] |= member_queues[v];
+      group_any_d[v/GROUP] |= member_any[v];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_queues_q <= '0;
+      group_any_q    <= '0;
+    end else begin
+      group_queues_q <= group_queues_d;
+      group_any_q    <= group_any_d;
+    end
+  end
+
+  // ==========================================================================
+  // Recompute level 2
+  // ==========================================================================
+
+  logic [SVC_QUEUES-1:0] others_queues;
+
+  always_comb begin
+    others_queues = '0;
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      others_queues |= group_queues_q[g];
+    end
+    others_work = queues_to_prios(others_queues, prio_map);
+    others_any  = group_any_q != '0;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic [CFG.services-1:0] eligible_q;
+
+  always_ff @(posedge clk) begin
+    eligible_q <= eligible;
+  end
+
+  bqt_sched_service_in_site_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   service_read |-> service_read_index >= v1_cfg.first &&
+                   service_read_index <= v1_cfg.last)
+  else $error("service picked outside its site range");
+
+  bqt_sched_service_has_work :
+  assert property (@(posedge clk) disable iff (!rst_n) service_read |-> eligible_q[pick_index])
+  else $error("service picked without eligible work");
+`endif
+
+endmodule

@@ -1,0 +1,158 @@
+// ============================================================================
+// bqt_sched_site.sv
+// Site stage of the decision pipeline
+// ============================================================================
+
+module bqt_sched_site
+  import bqt_pkg::*;
+  import bqt_sched_pkg::*;
+#(
+    parameter bqt_cfg_t CFG = BQT_CFG_FULL
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Port stage and configuration
+    input port_dec_t                                port_dec,
+    input logic      [CFG.ports-1:0][   SITE_W-1:0] port_first,
+    input logic      [CFG.ports-1:0][   SITE_W-1:0] port_last,
+    input logic      [CFG.ports-1:0][NUM_PRIOS-1:0] port_mask,
+
+    // Eligibility
+    input logic [CFG.sites-1:0][NUM_PRIOS-1:0] site_work,
+    input logic [CFG.sites-1:0]                site_cir_ok,
+    input logic [CFG.sites-1:0]                site_pir_ok,
+
+    // Pointer update at commit
+    input site_ptr_update_t ptr_update,
+
+    // Site table read in S2 and the result in V1
+    output logic                   site_read,
+    output logic      [SITE_W-1:0] site_read_index,
+    output site_dec_t              site_dec
+);
+
+  localparam int unsigned PIDX_W = index_width(CFG.ports);
+  localparam int unsigned GROUP = (CFG.sites < 16) ? CFG.sites : 16;
+
+  // ==========================================================================
+  // Port-level site pointers
+  // ==========================================================================
+
+  logic [CFG.ports-1:0][SITE_W-1:0] committed_ptr;
+  logic [CFG.ports-1:0][SITE_W-1:0] excess_ptr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      committed_ptr <= '0;
+      excess_ptr    <= '0;
+    end else if (ptr_update.valid) begin
+      if (ptr_update.committed_we) begin
+        committed_ptr[PIDX_W'(ptr_update.port)] <= ptr_update.committed_ptr;
+      end
+      if (ptr_update.excess_we) begin
+        excess_ptr[PIDX_W'(ptr_update.port)] <= ptr_update.excess_ptr;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // S1 eligible sites of the port
+  // ==========================================================================
+
+  logic [  PIDX_W-1:0] port_index;
+  logic [   SITE_W-1:0] first;
+  logic [   SITE_W-1:0] last;
+  logic [NUM_PRIOS-1:0] mask;
+  logic [CFG.sites-1:0] eligible;
+  logic [CFG.sites-1:0] committed;
+
+  always_comb begin
+    port_index = PIDX_W'(port_dec.port);
+    first      = port_first[port_index];
+    last       = port_last[port_index];
+    mask       = port_mask[port_index];
+    for (int unsigned s = 0; s < CFG.sites; s++) begin
+      eligible[s] = SITE_W'(s) >= first && SITE_W'(s) <= last && site_pir_ok[s] &&
+          (site_work[s] & mask) != '0;
+    end
+    committed = eligible & site_cir_ok;
+  end
+
+  port_dec_t s1_dec;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_dec <= '0;
+    end else begin
+      s1_dec <= port_dec;
+    end
+  end
+
+  // ==========================================================================
+  // S2 pick, committed sites first
+  // ==========================================================================
+
+  logic              committed_found;
+  logic [SITE_W-1:0] committed_index;
+  logic              excess_found;
+  logic [SITE_W-1:0] excess_index;
+
+  bqt_sched_pick #(
+      .COUNT  (CFG.sites),
+      .GROUP  (GROUP),
+      .INDEX_W(SITE_W)
+  ) u_pick (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .committed      (committed),
+      .eligible       (eligible),
+      .committed_ptr  (committed_ptr[port_index]),
+      .excess_ptr     (excess_ptr[port_index]),
+      .committed_found(committed_found),
+      .committed_index(committed_index),
+      .excess_found   (excess_found),
+      .excess_index   (excess_index)
+  );
+
+  assign site_read       = s1_dec.valid && excess_found;
+  assign site_read_index = committed_found ? committed_index : excess_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      site_dec <= '0;
+    end else begin
+      site_dec.valid          <= s1_dec.valid;
+      site_dec.port           <= s1_dec.port;
+      site_dec.port_committed <= s1_dec.committed;
+      site_dec.found          <= s1_dec.valid && excess_found;
+      site_dec.site           <= site_read_index;
+      site_dec.committed      <= committed_found;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic [SITE_W-1:0] first_q;
+  logic [SITE_W-1:0] last_q;
+
+  always_ff @(posedge clk) begin
+    first_q <= first;
+    last_q  <= last;
+  end
+
+  bqt_sched_site_in_port_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   site_read |-> site_read_index >= first_q && site_read_index <= last_q)
+  else $error("site picked outside its port range");
+
+  bqt_sched_site_pointer_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ptr_update.valid |-> 32'(ptr_update.port) < CFG.ports)
+  else $error("pointer update for a port that does not exist");
+`endif
+
+endmodule
