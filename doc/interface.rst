@@ -403,7 +403,8 @@ A frame starts on its port only when the read of its first cell is granted,
 which needs a credit. At that moment, if the port's express queue holds a frame
 and the port's express cap bucket is not negative, the express frame starts.
 Otherwise the oldest scheduled frame waiting for the port whose priority is not
-paused at that moment starts. Express frames of a port leave in arrival order.
+paused at that moment (section 10) starts. Express frames of a port leave in
+arrival order.
 
 A sync frame therefore waits only for the frame already started on its port.
 From the acceptance of its SOP beat to the presentation of its first egress
@@ -981,7 +982,8 @@ state.
      - Decisions in flight may use the old value. No frame is lost or
        duplicated
    * - ``pfc_pause`` change and frame start on one port
-     - The pause value of the cycle of the first cell's read grant applies
+     - A change applies to every frame start whose first cell read is granted
+       three or more cycles after the change, and may apply to earlier ones
    * - ``credit_return`` and a beat read on one port in one cycle
      - Both are applied
    * - PORT_CTRL enable write and traffic
