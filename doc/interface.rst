@@ -217,8 +217,9 @@ error.
 ----------------
 
 ``s_axis_tready`` is low while the core is in reset or in its post-reset sweep.
-It can also fall for a cycle when the skid buffer is full, when no cell can be
-written in that cycle, and to pace frames of one beat to one per slot. At
+It can also fall when the skid buffer is full, when eight frames are between
+their SOP and their decision or write, when no cell can be written in that
+cycle, and to pace frames of one beat to one per slot. At
 100 Gb/s of 64-byte frames (148.8 Mpps) ``s_axis_tready`` does not hold back
 traffic.
 
@@ -343,18 +344,20 @@ Each pair has an XOFF state. XOFF is asserted when the pair's shared count
 reaches XOFF_THRESH or its headroom count is above zero. It is released when
 the shared count is at or below XON_THRESH and the headroom count is zero. The
 state drives ``pfc_xoff`` bit (in_port, prio of class c). The output changes
-within 8 cycles of the accepted beat or release that crosses the threshold.
+within 10 cycles of the accepted beat or release that crosses the threshold.
+When both classes name one priority, class 0 admits the frames and the output
+bit is asserted while either pair is in XOFF.
 XOFF_COUNT counts the assertions, and HEADROOM_HWM holds the highest headroom
 count since it was last cleared.
 
 The headroom reserve R of a pair, in cells, must cover the upstream response
-time T (up to 4 us) and the XOFF latency L (8 cycles, 22.2 ns):
+time T (up to 4 us) and the XOFF latency L (10 cycles, 27.8 ns):
 
    R = 2 x ceil(rate x (T + L) / (85 bytes x 8)) + G
 
 This counts two cells for every 85 bytes of wire time, the worst case of
 65-byte frames, plus one maximum frame (G cells) that may be in transmission.
-For a 25 Gb/s port, T = 4 us and G = 144, R is 440 cells. No lossless frame is
+For a 25 Gb/s port, T = 4 us and G = 144, R is 442 cells. No lossless frame is
 dropped while its pair's headroom count is below R.
 
 4.6 Release
@@ -679,12 +682,12 @@ is lossless class c (0 or 1) of ingress port p, with i = 2p + c.
      - RO
      - 0
      - Bits 14:0 shared count, bits 30:16 headroom count, bit 31 XOFF
-   * - 0x0300 + 16i
+   * - 0x0300 + 8i
      - XOFF_COUNT[i]
      - RO
      - 0
      - XOFF assertions
-   * - 0x0304 + 16i
+   * - 0x0304 + 8i
      - HEADROOM_HWM[i]
      - RW
      - 0

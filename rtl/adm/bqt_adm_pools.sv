@@ -1,0 +1,251 @@
+// ============================================================================
+// bqt_adm_pools.sv
+// Pool counters, lossless pairs and XOFF
+// ============================================================================
+
+module bqt_adm_pools
+  import bqt_pkg::*;
+#(
+    parameter  bqt_cfg_t    CFG     = BQT_CFG_FULL,
+    parameter  type         xfree_t = bqt_xfree_t,
+    parameter  int unsigned PAIR_W  = 5,
+    parameter  int unsigned RES_W   = 5,
+    localparam int unsigned PAIRS   = cfg_pairs(CFG)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Charges per accepted beat
+    input logic                    charge_valid,
+    input logic      [CELLS_W-1:0] charge_cells,
+    input bqt_pool_e               charge_pool,
+    input logic                    charge_lossless,
+    input logic      [ PAIR_W-1:0] charge_pair,
+
+    // Releases per frame
+    input logic                    release_valid,
+    input logic      [CELLS_W-1:0] release_cells,
+    input bqt_pool_e               release_pool,
+    input logic                    release_lossless,
+    input logic      [ PAIR_W-1:0] release_pair,
+
+    // Express entries
+    input logic                reserve_valid,
+    input logic   [PORT_W-1:0] reserve_port,
+    input xfree_t              xfree,
+
+    // Configuration
+    input logic [       7:0]              lossless_cfg,
+    input logic [ PAIRS-1:0][COUNT_W-1:0] xoff_thresh,
+    input logic [ PAIRS-1:0][COUNT_W-1:0] xon_thresh,
+    input logic                           hwm_clear,
+    input logic [PAIR_W-1:0]              hwm_clear_pair,
+
+    // Occupancy
+    output logic [  COUNT_W-1:0]              shared_used,
+    output logic [  COUNT_W-1:0]              headroom_used,
+    output logic [  COUNT_W-1:0]              express_used,
+    output logic [    PAIRS-1:0][COUNT_W-1:0] pair_shared,
+    output logic [    PAIRS-1:0][COUNT_W-1:0] pair_headroom,
+    output logic [    PAIRS-1:0]              pair_xoff,
+    output logic [    PAIRS-1:0][       31:0] xoff_count,
+    output logic [    PAIRS-1:0][COUNT_W-1:0] headroom_hwm,
+    output logic [CFG.ports-1:0][  RES_W-1:0] reserved,
+
+    // Flow control
+    output logic [CFG.ports-1:0][NUM_PRIOS-1:0] pfc_xoff
+);
+
+  localparam int unsigned WIDE_W = COUNT_W + 2;
+  localparam int unsigned CLASSES = CFG.lossless_classes;
+
+  typedef logic [WIDE_W-1:0] wide_t;
+
+  // ==========================================================================
+  // Pools
+  // ==========================================================================
+
+  logic [COUNT_W-1:0] shared_q;
+  logic [COUNT_W-1:0] headroom_q;
+  logic [COUNT_W-1:0] express_q;
+
+  function automatic wide_t amount(logic hit, logic [CELLS_W-1:0] cells);
+    return hit ? wide_t'(cells) : '0;
+  endfunction
+
+  wide_t shared_add, shared_sub;
+  wide_t headroom_add, headroom_sub;
+  wide_t express_add, express_sub;
+
+  assign shared_add   = amount(charge_valid && (charge_pool == POOL_SHARED), charge_cells);
+  assign shared_sub   = amount(release_valid && (release_pool == POOL_SHARED), release_cells);
+  assign headroom_add = amount(charge_valid && (charge_pool == POOL_HEADROOM), charge_cells);
+  assign headroom_sub = amount(release_valid && (release_pool == POOL_HEADROOM), release_cells);
+  assign express_add  = amount(charge_valid && (charge_pool == POOL_EXPRESS), charge_cells);
+  assign express_sub  = amount(release_valid && (release_pool == POOL_EXPRESS), release_cells);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shared_q   <= '0;
+      headroom_q <= '0;
+      express_q  <= '0;
+    end else begin
+      shared_q   <= COUNT_W'(wide_t'(shared_q) + shared_add - shared_sub);
+      headroom_q <= COUNT_W'(wide_t'(headroom_q) + headroom_add - headroom_sub);
+      express_q  <= COUNT_W'(wide_t'(express_q) + express_add - express_sub);
+    end
+  end
+
+  assign shared_used   = shared_q;
+  assign headroom_used = headroom_q;
+  assign express_used  = express_q;
+
+  // ==========================================================================
+  // Lossless pairs
+  // ==========================================================================
+
+  logic [PAIRS-1:0][COUNT_W-1:0] pair_shared_q;
+  logic [PAIRS-1:0][COUNT_W-1:0] pair_headroom_q;
+  logic [PAIRS-1:0][COUNT_W-1:0] pair_shared_next;
+  logic [PAIRS-1:0][COUNT_W-1:0] pair_headroom_next;
+  logic [PAIRS-1:0]              xoff_q;
+  logic [PAIRS-1:0]              xoff_next;
+  logic [PAIRS-1:0][       31:0] xoff_count_q;
+  logic [PAIRS-1:0][COUNT_W-1:0] hwm_q;
+
+  // A release that names a pair it was never charged to, after a change of
+  // the lossless classes, stops at zero.
+  always_comb begin
+    for (int i = 0; i < PAIRS; i++) begin
+      wide_t shared_sum;
+      wide_t headroom_sum;
+      logic  charge_hit;
+      logic  release_hit;
+      charge_hit = charge_valid && charge_lossless && (charge_pair == PAIR_W'(i));
+      release_hit = release_valid && release_lossless && (release_pair == PAIR_W'(i));
+      shared_sum = wide_t'(pair_shared_q[i]) +
+          amount(charge_hit && (charge_pool == POOL_SHARED), charge_cells) -
+          amount(release_hit && (release_pool == POOL_SHARED), release_cells);
+      headroom_sum = wide_t'(pair_headroom_q[i]) +
+          amount(charge_hit && (charge_pool == POOL_HEADROOM), charge_cells) -
+          amount(release_hit && (release_pool == POOL_HEADROOM), release_cells);
+      pair_shared_next[i] = shared_sum[WIDE_W-1] ? '0 : shared_sum[COUNT_W-1:0];
+      pair_headroom_next[i] = headroom_sum[WIDE_W-1] ? '0 : headroom_sum[COUNT_W-1:0];
+      if (xoff_q[i]) begin
+        xoff_next[i] = !((pair_shared_next[i] <= xon_thresh[i]) && (pair_headroom_next[i] == '0));
+      end else begin
+        xoff_next[i] = (pair_shared_next[i] >= xoff_thresh[i]) || (pair_headroom_next[i] != '0);
+      end
+    end
+  end
+
+  // Counts and high-water marks follow the registered state a cycle later,
+  // which keeps their adders off the charge path.
+  logic [PAIRS-1:0] xoff_rose_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_shared_q   <= '0;
+      pair_headroom_q <= '0;
+      xoff_q          <= '0;
+      xoff_rose_q     <= '0;
+      xoff_count_q    <= '0;
+      hwm_q           <= '0;
+    end else begin
+      pair_shared_q   <= pair_shared_next;
+      pair_headroom_q <= pair_headroom_next;
+      xoff_q          <= xoff_next;
+      xoff_rose_q     <= xoff_next & ~xoff_q;
+      for (int i = 0; i < PAIRS; i++) begin
+        if (xoff_rose_q[i]) xoff_count_q[i] <= xoff_count_q[i] + 1'b1;
+        if (hwm_clear && (hwm_clear_pair == PAIR_W'(i))) hwm_q[i] <= '0;
+        else if (pair_headroom_q[i] > hwm_q[i]) hwm_q[i] <= pair_headroom_q[i];
+      end
+    end
+  end
+
+  assign pair_shared = pair_shared_q;
+  assign pair_headroom = pair_headroom_q;
+  assign pair_xoff = xoff_q;
+  assign xoff_count = xoff_count_q;
+  assign headroom_hwm = hwm_q;
+
+  // ==========================================================================
+  // Flow control output
+  // ==========================================================================
+
+  logic [CFG.ports-1:0][NUM_PRIOS-1:0] pfc_xoff_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pfc_xoff_q <= '0;
+    end else begin
+      for (int p = 0; p < CFG.ports; p++) begin
+        for (int q = 0; q < NUM_PRIOS; q++) begin
+          logic level;
+          level = 1'b0;
+          for (int c = 0; c < CLASSES; c++) begin
+            if (lossless_cfg[4*c+3] && (lossless_cfg[4*c+:PRIO_W] == PRIO_W'(q))) begin
+              level = level || xoff_next[p*CLASSES+c];
+            end
+          end
+          pfc_xoff_q[p][q] <= level;
+        end
+      end
+    end
+  end
+
+  assign pfc_xoff = pfc_xoff_q;
+
+  // ==========================================================================
+  // Express entries
+  // ==========================================================================
+
+  logic [CFG.ports-1:0][RES_W-1:0] reserved_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q <= '0;
+    end else begin
+      for (int p = 0; p < CFG.ports; p++) begin
+        reserved_q[p] <= reserved_q[p]
+            + RES_W'(reserve_valid && (reserve_port == PORT_W'(p)))
+            - RES_W'(xfree.valid && (xfree.port == PORT_W'(p)));
+      end
+    end
+  end
+
+  assign reserved = reserved_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  bqt_adm_shared_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) wide_t'(shared_q) + shared_add >= shared_sub)
+  else $error("shared pool underflow");
+
+  bqt_adm_headroom_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        wide_t'(headroom_q) + headroom_add >= headroom_sub)
+  else $error("headroom pool underflow");
+
+  bqt_adm_express_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        wide_t'(express_q) + express_add >= express_sub)
+  else $error("express pool underflow");
+
+  bqt_adm_xfree_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        xfree.valid |-> (PORT_W + 1)'(xfree.port) < (PORT_W + 1)'(CFG.ports)
+        && reserved_q[xfree.port] != '0)
+  else $error("express entry freed without a reservation");
+
+  bqt_adm_reserve_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        reserve_valid |-> reserved_q[reserve_port] < RES_W'(CFG.express_depth))
+  else $error("express reservation beyond the FIFO depth");
+`endif
+
+endmodule
