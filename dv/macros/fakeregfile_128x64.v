@@ -1,0 +1,35 @@
+// ============================================================================
+// fakeregfile_128x64.v
+// Simulation model of the 128 x 64 register file macro
+// ============================================================================
+
+module fakeregfile_128x64 (
+    input         rclk,
+    input         wclk,
+    input         ren_in,
+    input  [ 6:0] raddr_in,
+    output [63:0] rdata_out,
+    input         wen_in,
+    input  [ 6:0] waddr_in,
+    input  [63:0] wdata_in,
+    input  [63:0] wmask_in
+);
+
+  macro_regfile_model #(
+      .NAME  ("fakeregfile_128x64"),
+      .DEPTH (128),
+      .WIDTH (64),
+      .ADDR_W(7)
+  ) u_model (
+      .rclk     (rclk),
+      .wclk     (wclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
+
+endmodule

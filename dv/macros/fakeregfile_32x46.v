@@ -1,0 +1,35 @@
+// ============================================================================
+// fakeregfile_32x46.v
+// Simulation model of the 32 x 46 register file macro
+// ============================================================================
+
+module fakeregfile_32x46 (
+    input         rclk,
+    input         wclk,
+    input         ren_in,
+    input  [ 4:0] raddr_in,
+    output [45:0] rdata_out,
+    input         wen_in,
+    input  [ 4:0] waddr_in,
+    input  [45:0] wdata_in,
+    input  [45:0] wmask_in
+);
+
+  macro_regfile_model #(
+      .NAME  ("fakeregfile_32x46"),
+      .DEPTH (32),
+      .WIDTH (46),
+      .ADDR_W(5)
+  ) u_model (
+      .rclk     (rclk),
+      .wclk     (wclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
+
+endmodule
