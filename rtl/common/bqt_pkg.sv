@@ -82,6 +82,11 @@ package bqt_pkg;
     return cfg.ports * cfg.lossless_classes;
   endfunction
 
+  // A cell ID is {bank, index} in its low bits, with zeros above
+  function automatic logic [BANK_W-1:0] cell_bank(bqt_cfg_t cfg, logic [CELL_W-1:0] cell_id);
+    return BANK_W'(cell_id >> $clog2(cfg.bank_cells));
+  endfunction
+
   // ==========================================================================
   // Enumerations
   // ==========================================================================

@@ -328,7 +328,7 @@ module bqt_deq_read
   always_comb begin
     read_bank           = '0;
     read_bank.valid     = s1.valid;
-    read_bank.bank      = s1.cell_id[CELL_W-1-:BANK_W];
+    read_bank.bank      = cell_bank(CFG, s1.cell_id);
     link_rd_req         = '0;
     link_rd_req.valid   = s1.valid && !s1.last;
     link_rd_req.cell_id = s1.cell_id;
@@ -471,7 +471,7 @@ module bqt_deq_read
   bqt_deq_read_bank_announced :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_req.valid |-> past_read_bank.valid &&
-      past_read_bank.bank == rd_req.cell_id[CELL_W-1-:BANK_W])
+      past_read_bank.bank == cell_bank(CFG, rd_req.cell_id))
   else $error("cell read in a bank other than the one announced");
 
   bqt_deq_read_bank_used :
