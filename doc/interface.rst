@@ -952,7 +952,10 @@ port again. An APB access that is in flight when the core resets completes with
 A reset of the APB domain alone leaves the core, its configuration and its
 traffic untouched. A core access in flight when ``presetn`` is asserted is
 either completed or dropped in the core, and never repeated. The first access
-after either reset completes normally.
+after either reset completes normally. When an APB reset cut off an access, the
+first access after it may also wait for that access to finish in the core, so
+the bound of section 8.1 does not hold for it. The bridge needs ``pclk`` below
+two thirds of the ``clk`` frequency.
 
 10. Concurrent operations
 =========================
