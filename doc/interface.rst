@@ -207,9 +207,10 @@ length is 64 x (cells - 1) plus that byte count.
 ----------------
 
 Each ingress port has a maximum frame length (PORT_MAX_LEN, values above
-9,216 act as 9,216). Express queues use EXPRESS_MAX_LEN instead. A frame longer
-than its limit keeps only its first ceil(limit / 64) beats, and the beats after
-them are accepted and discarded. Its last cell holds limit - 64 x (cells - 1)
+9,216 act as 9,216). Express queues use EXPRESS_MAX_LEN instead. A frame with
+more than ceil(limit / 64) beats keeps only its first ceil(limit / 64) beats,
+and the beats after them are accepted and discarded, even when they hold no
+bytes. A limit of zero keeps one beat with no bytes. Its last cell holds limit - 64 x (cells - 1)
 bytes, and the frame is marked in error. A frame exactly at the limit is not in
 error.
 
@@ -381,8 +382,8 @@ beat, where its low bits cover the byte count of the last cell (all zero when
 that count is zero). ``m_axis_tdest`` is the egress port. ``m_axis_tuser`` is
 {timestamp, express, error}: the timestamp is the ingress timestamp bit for bit
 for express frames and zero otherwise, express marks an express frame, and
-error marks a frame in error (section 3). Beats of frames for different ports
-may interleave. The AXI4-Stream rules hold under any ``m_axis_tready`` pattern.
+error marks a frame in error (section 3). All three hold the same value on
+every beat of a frame. Beats of frames for different ports may interleave. The AXI4-Stream rules hold under any ``m_axis_tready`` pattern.
 
 5.2 Credits
 -----------
@@ -931,7 +932,10 @@ Every statistic is read-only, starts at zero and wraps. Reading a low word
 captures the high word of the same counter, and reading any high word returns
 the value captured by the latest low-word read, so a counter is read
 consistently as low then high. A frame is counted as sent when its last cell is
-read. Frames to an invalid queue count only in DROP_COUNT.
+read. Frames to an invalid queue count only in DROP_COUNT. The port counters
+include express frames. An address inside a window that no register of the
+tables above occupies gives ``pslverr``. SCRATCH keeps its value through a core
+reset and is cleared by an APB reset.
 
 9. Resets and initialization
 ============================
