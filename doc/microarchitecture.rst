@@ -102,6 +102,13 @@ The following table gives the timing of the packet path.
      - At most one a slot. deq never reads the last cell of two frames in
        consecutive cycles.
 
+The queue manager adds these rules. An enqueue and a pop presented in one
+cycle act pop first. A pop is never presented in the cycle after another pop.
+``desc`` follows its pop by exactly four cycles. An enqueue shows in
+``nonempty`` two or three cycles after acceptance, with ``enq_note`` in the
+same cycle. A link read in the cycle of a write to the same cell returns the
+new link. ``head_rsp`` reads length 0 and more-than-one 0 for an empty queue.
+
 1.3 Shaping
 -----------
 
@@ -115,8 +122,8 @@ The following table gives the timing of the shaper interface.
      - Rule
    * - ``charge``
      - sched to shp
-     - At most one a slot. The length excludes the per-frame overhead, which
-       shp adds from its own per-port register.
+     - Never in two consecutive cycles. The length excludes the per-frame
+       overhead, which shp adds from its own per-port register.
    * - ``port_cir_ok``, ``port_pir_ok``
      - shp to sched
      - Flops. Reflect a charge presented in cycle *t* from *t* + 1 on.
