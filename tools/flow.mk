@@ -1,0 +1,23 @@
+# ============================================================================
+# flow.mk
+# Simulator and synthesis tool commands for the Makefile
+# ============================================================================
+
+SIM          := poppy sim --timescale 1ps/1ps
+SYN          := gatesyn
+
+# Top-level test: $(1) test name, $(2) seed, $(3) plusargs
+sim_top = $(SIM) -F rtl/bqt_top.f -F dv/macros/macros.f -F dv/tb/bqt_tb.f \
+          $(MODEL_C) --top bqt_tb --seed $(2) \
+          --two-state=random:$(2) --two-state-module bqt_top +TEST=$(1) $(3)
+
+# Unit test: $(1) file list, $(2) top module, $(3) seed, $(4) parameters
+sim_unit = $(SIM) -f $(1) --top $(2) --seed $(3) $(4)
+
+# Added to a test's arguments, it compiles without running
+SIM_NO_RUN   := --lint-only
+
+# Structural check of the whole design
+MACRO_MODELS := $(wildcard dv/macros/*.v)
+syn_elab = $(SYN) lint --top bqt_top --rules chip --no-latches \
+           $(foreach m,$(MACRO_MODELS),--ours $(m)) -F rtl/bqt_top.f
