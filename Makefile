@@ -1,0 +1,108 @@
+# ============================================================================
+# Makefile
+# Lint, test, structural check and synthesis targets
+# ============================================================================
+
+SHELL      := /bin/bash
+BUILD      := build
+LOG        := $(BUILD)/log
+MODEL_C    := dv/model/bqt_model.c dv/model/bqt_shares.c
+PYTHON     ?= python3
+
+include tools/flow.mk
+
+# Unit tests: name, file list, top module, seed and parameters
+UNIT_calloc       := dv/unit/calloc/files.f tb 1
+UNIT_calloc_small := dv/unit/calloc/files.f tb 2 -GSMALL=1
+UNIT_ram          := dv/unit/calloc/ram_files.f tb_ram 1
+UNIT_qm           := dv/unit/qm/files.f tb 1
+UNIT_qm_full      := dv/unit/qm/files.f tb 2 -GFULL=1
+UNIT_shp          := dv/unit/shp/files.f tb 1
+
+# Top-level tests: name, test, seed and plusargs
+TOP_smoke_1       := smoke 1
+TOP_smoke_2       := smoke 2
+TOP_errors_1      := errors 1
+TOP_admission_1   := admission 1
+TOP_express_1     := express 1
+TOP_random_1      := random_traffic 1
+TOP_random_2      := random_traffic 2
+
+# Tests that fail today and are listed in the known issues
+KNOWN_FAIL        :=
+
+UNIT_NAMES := $(patsubst UNIT_%,%,$(filter UNIT_%,$(.VARIABLES)))
+TOP_NAMES  := $(patsubst TOP_%,%,$(filter TOP_%,$(.VARIABLES)))
+RESULTS    := $(UNIT_NAMES:%=$(LOG)/unit_%.result) $(TOP_NAMES:%=$(LOG)/top_%.result)
+
+.PHONY: all ci lint lint-verilator lint-slang frames-check test elab clean
+
+all: lint elab frames-check test
+
+# The test summary comes last, so its line closes the output
+ci:
+	$(MAKE) --no-print-directory lint
+	$(MAKE) --no-print-directory elab
+	$(MAKE) --no-print-directory frames-check
+	$(MAKE) --no-print-directory test
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall rtl/bqt_lint.vlt -F rtl/bqt_top.f \
+	  -F dv/macros/macros.f --top-module bqt_top
+
+lint-slang:
+	slang -F rtl/bqt_top.f -F dv/macros/macros.f --top bqt_top
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+# Each result file holds pass or fail, and the summary counts them
+test:
+	@mkdir -p $(LOG) && rm -f $(LOG)/*.result
+	@$(MAKE) --no-print-directory -k $(RESULTS) || true
+	@pass=0; fail=0; known=0; \
+	 for r in $(RESULTS); do \
+	   name=$$(basename $$r .result); state=$$(cat $$r 2>/dev/null || echo missing); \
+	   if [ "$$state" = pass ]; then pass=$$((pass + 1)); \
+	   elif [[ " $(KNOWN_FAIL) " == *" $$name "* ]]; then known=$$((known + 1)); state="$$state (known issue)"; \
+	   else fail=$$((fail + 1)); fi; \
+	   echo "$$name: $$state"; \
+	 done; \
+	 echo "known failures: $$known"; \
+	 echo "$$pass passed, $$fail failed"; \
+	 test $$fail -eq 0
+
+$(LOG)/unit_%.result:
+	@mkdir -p $(LOG)
+	@if $(call sim_unit,$(word 1,$(UNIT_$*)),$(word 2,$(UNIT_$*)),$(word 3,$(UNIT_$*)),$(wordlist 4,9,$(UNIT_$*))) \
+	    > $(LOG)/unit_$*.log 2>&1; then echo pass; else echo fail; fi > $@
+
+$(LOG)/top_%.result:
+	@mkdir -p $(LOG)
+	@if $(call sim_top,$(word 1,$(TOP_$*)),$(word 2,$(TOP_$*)),$(wordlist 3,9,$(TOP_$*))) \
+	    > $(LOG)/top_$*.log 2>&1 && grep -q "PASSED" $(LOG)/top_$*.log; then echo pass; else echo fail; fi > $@
+
+# The committed frame library must be what its generator writes
+frames-check:
+	@mkdir -p $(BUILD)
+	$(PYTHON) dv/tests/cases/gen_frames.py --seed 2026 --out $(BUILD)/frames.hex
+	cmp $(BUILD)/frames.hex dv/tests/cases/frames.hex
+
+# ============================================================================
+# Structural check
+# ============================================================================
+
+elab:
+	@mkdir -p $(LOG)
+	@$(syn_elab) > $(LOG)/elab.log 2>&1 || (tail -20 $(LOG)/elab.log; false)
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+clean:
+	rm -rf $(BUILD)
