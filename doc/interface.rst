@@ -206,8 +206,8 @@ length is 64 x (cells - 1) plus that byte count.
 3.3 Length limit
 ----------------
 
-Each ingress port has a maximum frame length (PORT_MAX_LEN, values above
-9,216 act as 9,216). Express queues use EXPRESS_MAX_LEN instead. A frame with
+Each ingress port has a maximum frame length (PORT_MAX_LEN). Express queues
+use EXPRESS_MAX_LEN instead. Values of either above 9,216 act as 9,216. A frame with
 more than ceil(limit / 64) beats keeps only its first ceil(limit / 64) beats,
 and the beats after them are accepted and discarded, even when they hold no
 bytes. A limit of zero keeps one beat with no bytes. Its last cell holds limit - 64 x (cells - 1)
@@ -258,7 +258,7 @@ outcome.
      - Express queue of port p
      - Dropped, reason 7, when port p already holds 16 reserved express
        entries. Dropped, reason 8, when the express pool has fewer than
-       ceil(EXPRESS_MAX_LEN / 64) cells free. Otherwise admitted to the
+       max(1, ceil(EXPRESS_MAX_LEN / 64)) cells free. Otherwise admitted to the
        express pool and one entry reserved
    * - 4
      - Lossless: ``prio`` equals the priority of an enabled lossless class c
@@ -396,7 +396,8 @@ port's sticky bit in CREDIT_ERR.
 
 Every port is disabled after reset. Writing PORT_CTRL with enable set, when it
 was clear, loads the credit count with the limit. Returns on a disabled port
-are ignored. Software must flush the port's MAC transmit FIFO, including any
+are ignored, except while a frame started before the disable is still being
+read, so that the frame can finish. Software must flush the port's MAC transmit FIFO, including any
 partial frame, before it enables the port. A disabled port starts no frame, and
 a frame already started finishes.
 
@@ -999,6 +1000,10 @@ state.
    * - PORT_CTRL enable write and traffic
      - The credit count is loaded in the cycle of the write. Returns before it
        are ignored
+   * - PRIO_MAP write while a queue of the changed index has frames waiting in
+       a port's descriptor FIFO
+     - Frames of that queue may leave out of order. Software changes PRIO_MAP
+       only for queues without waiting frames
 
 11. Errors
 ==========

@@ -142,6 +142,8 @@ module bqt_deq
   // Read arbiter and pipeline
   // ==========================================================================
 
+  logic [PORTS-1:0] frame_open;
+
   bqt_deq_read #(
       .CFG          (CFG),
       .xfree_t      (xfree_t),
@@ -193,7 +195,8 @@ module bqt_deq
       .xfree          (xfree),
       .release_out    (release_out),
       .out_stat       (out_stat),
-      .xcharge        (xcharge)
+      .xcharge        (xcharge),
+      .frame_open     (frame_open)
   );
 
   // ==========================================================================
@@ -237,6 +240,7 @@ module bqt_deq
       .csr_req      (csr_req),
       .csr_rsp      (csr_rsp),
       .credit_return(credit_return),
+      .frame_open   (frame_open),
       .take_valid   (issue_valid),
       .take_port    (issue_port),
       .credit_ok    (credit_ok),

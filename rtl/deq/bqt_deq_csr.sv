@@ -22,6 +22,7 @@ module bqt_deq_csr
 
     // Credits
     input  logic [       PORTS-1:0] credit_return,
+    input  logic [       PORTS-1:0] frame_open,
     input  logic                    take_valid,
     input  logic [PORT_INDEX_W-1:0] take_port,
     output logic [       PORTS-1:0] credit_ok,
@@ -126,7 +127,8 @@ module bqt_deq_csr
       logic [SUM_W-1:0] sum;
       selected       = write_ctrl && index == PORT_INDEX_W'(p);
       load           = selected && !enable[p] && csr_req.wdata[ENABLE_BIT];
-      give           = credit_return[p] && enable[p];
+      // A disabled port still takes returns until its started frame is read
+      give           = credit_return[p] && (enable[p] || frame_open[p]);
       take           = take_valid && take_port == PORT_INDEX_W'(p);
       enable_next[p] = enable[p];
       limit_next[p]  = limit[p];

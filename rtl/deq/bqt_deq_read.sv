@@ -71,7 +71,10 @@ module bqt_deq_read
     output xfree_t    xfree,
     output release_t  release_out,
     output out_stat_t out_stat,
-    output xcharge_t  xcharge
+    output xcharge_t  xcharge,
+
+    // Ports with a frame started and not yet fully read
+    output logic [PORTS-1:0] frame_open
 );
 
   // ==========================================================================
@@ -99,31 +102,33 @@ module bqt_deq_read
     bqt_tuser_out_t          user;
   } beat_t;
 
-  read_t                                     pick;
-  logic      [      PRIO_W-1:0]              pick_prio;
-  logic      [LIST_INDEX_W-1:0]              pick_index;
-  read_t                                     s1;
-  logic      [      PRIO_W-1:0]              s1_prio;
-  logic      [LIST_INDEX_W-1:0]              s1_index;
-  read_t                                     s2;
-  beat_t                                     beat;
-  beat_t                                     s3;
-  logic                                      s3_start;
-  logic                                      s3_express;
-  beat_t                                     s4;
-  beat_t                                     s5;
+  read_t                    pick;
+  logic  [      PRIO_W-1:0] pick_prio;
+  logic  [LIST_INDEX_W-1:0] pick_index;
+  read_t                    s1;
+  logic  [      PRIO_W-1:0] s1_prio;
+  logic  [LIST_INDEX_W-1:0] s1_index;
+  read_t                    s2;
+  beat_t                    beat;
+  beat_t                    s3;
+  logic                     s3_start;
+  logic                     s3_express;
+  beat_t                    s4;
+  beat_t                    s5;
 
   // ==========================================================================
   // Frame state per port
   // ==========================================================================
 
-  logic      [       PORTS-1:0]              frame_active;
-  logic      [       PORTS-1:0][CELLS_W-1:0] cells_left;
-  logic      [       PORTS-1:0][ CELL_W-1:0] next_cell;
-  logic      [       PORTS-1:0]              frame_express;
-  logic      [       PORTS-1:0][QUEUE_W-1:0] frame_queue;
-  bqt_attr_t [       PORTS-1:0]              frame_attr;
-  logic      [       PORTS-1:0][   TS_W-1:0] frame_timestamp;
+  logic  [       PORTS-1:0] frame_active;
+
+  assign frame_open = frame_active;
+  logic      [PORTS-1:0][CELLS_W-1:0] cells_left;
+  logic      [PORTS-1:0][ CELL_W-1:0] next_cell;
+  logic      [PORTS-1:0]              frame_express;
+  logic      [PORTS-1:0][QUEUE_W-1:0] frame_queue;
+  bqt_attr_t [PORTS-1:0]              frame_attr;
+  logic      [PORTS-1:0][   TS_W-1:0] frame_timestamp;
 
   // A start marks the frame active in the issue stage, and its cell count
   // arrives from the descriptor RAM one cycle later. The read spacing keeps
@@ -471,7 +476,9 @@ module bqt_deq_read
   bqt_deq_read_bank_announced :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_req.valid |-> past_read_bank.valid &&
-      past_read_bank.bank == cell_bank(CFG, rd_req.cell_id))
+      past_read_bank.bank == cell_bank(
+      CFG, rd_req.cell_id
+  ))
   else $error("cell read in a bank other than the one announced");
 
   bqt_deq_read_bank_used :
