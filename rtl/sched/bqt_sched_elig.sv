@@ -127,6 +127,15 @@ module bqt_sched_elig
   // ==========================================================================
 
   logic [CFG.sites-1:0][NUM_PRIOS-1:0] sets;
+  logic                                enq_served;
+
+  // An enqueue to a service in Q, C1 or C2 would set its site from the
+  // conformance before that decision's own charge, and the C3 correction
+  // would then keep the stale bit. Such a set is left to the commit rewrite
+  // and to the sweep, which reaches the service within 64 cycles.
+  assign enq_served = (queue_stage_valid && queue_stage_service == SERVICE_W'(enq_service)) ||
+      (commit_stage_valid && commit_stage_service == SERVICE_W'(enq_service)) ||
+      (commit_stage_valid_q && commit_stage_service_q == SERVICE_W'(enq_service));
 
   always_comb begin
     for (int unsigned s = 0; s < CFG.sites; s++) begin
@@ -136,7 +145,8 @@ module bqt_sched_elig
           sets[s] |= lane_work_q[i];
         end
       end
-      if (enq_valid && parent_rdata == SITE_W'(s) && service_pir_ok[enq_service]) begin
+      if (enq_valid && !enq_served && parent_rdata == SITE_W'(s) &&
+          service_pir_ok[enq_service]) begin
         sets[s][enq_prio] = 1'b1;
       end
     end
