@@ -14,8 +14,9 @@ sim_top = $(SIM) -F rtl/bqt_top.f -F dv/macros/macros.f -F dv/tb/bqt_tb.f \
 # Unit test: $(1) file list, $(2) top module, $(3) seed, $(4) parameters
 sim_unit = $(SIM) -f $(1) --top $(2) --seed $(3) $(4)
 
-# Added to a test's arguments, it compiles without running
-SIM_NO_RUN   := --lint-only
+# Added to a test's arguments: compile without running, or end at the tenth error
+SIM_NO_RUN    := --lint-only
+SIM_FAIL_FAST := --stop-after-errors 10
 
 # Structural check of the whole design
 MACRO_MODELS := $(wildcard dv/macros/*.v)

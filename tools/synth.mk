@@ -1,0 +1,63 @@
+# ============================================================================
+# synth.mk
+# Full-size synthesis target for the Makefile
+# ============================================================================
+
+SYNTH_TOOL     ?= gatesyn
+SYNTH_DIR      ?= build/synth
+SYNTH_SDC      ?= syn/bqt_top.sdc
+SYNTH_LIST     ?= rtl/bqt_top.f
+SYNTH_THREADS  ?= $(shell nproc)
+SYNTH_PATHS    ?= 10
+SYNTH_LIB_DIR  ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# Slow-corner RVT cells, as the platform's WC corner lists them
+SYNTH_CELL_LIBS = \
+    $(SYNTH_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+    $(SYNTH_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+    $(SYNTH_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+    $(SYNTH_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+    $(SYNTH_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+
+# Every macro that the RAM wrappers can pick
+SYNTH_MACROS = \
+    fakeram7_2048x39 \
+    fakeram7_256x256 \
+    fakeram7_256x32 \
+    fakeram7_256x34 \
+    fakeram7_128x64 \
+    fakeram7_64x28 \
+    fakeram7_64x25 \
+    fakeram7_64x21 \
+    fakeregfile_128x64 \
+    fakeregfile_64x64 \
+    fakeregfile_32x46
+
+SYNTH_MACRO_LIBS = $(foreach macro,$(SYNTH_MACROS),$(SYNTH_LIB_DIR)/$(macro).lib)
+
+# Same list as the platform's DONT_USE_CELLS
+SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+
+SYNTH = $(SYNTH_TOOL) tools/synth.tcl \
+    -top bqt_top \
+    -list $(SYNTH_LIST) \
+    -sdc $(SYNTH_SDC) \
+    -libs "$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" \
+    -dont "$(SYNTH_DONT_USE)" \
+    -out $(SYNTH_DIR) \
+    -threads $(SYNTH_THREADS) \
+    -paths $(SYNTH_PATHS)
+
+.PHONY: synth
+
+synth: $(SYNTH_LIST)
+	@test -d $(SYNTH_LIB_DIR) || { echo "synth: no libraries in '$(SYNTH_LIB_DIR)', set FLOW_HOME"; exit 1; }
+	@mkdir -p $(SYNTH_DIR)
+	@echo "synth: $(SYNTH_LIST) into $(SYNTH_DIR), log in $(SYNTH_DIR)/synth.log"
+	@$(SYNTH) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
+	@grep -e FLOW-040 -e FLOW-042 $(SYNTH_DIR)/synth.log || true
+	@cat $(SYNTH_DIR)/summary.txt
