@@ -10,6 +10,7 @@ MODEL_C    := dv/model/bqt_model.c dv/model/bqt_shares.c
 PYTHON     ?= python3
 
 include tools/flow.mk
+include tools/synth.mk
 
 # Unit tests: name, file list, top module, seed and parameters
 UNIT_calloc       := dv/unit/calloc/files.f tb 1
