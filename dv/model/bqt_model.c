@@ -61,6 +61,18 @@
 #define HISTORY          8
 #define ERRORS_PER_FRAME 3
 
+#define XOFF_LAG         24
+#define XOFF_LATENCY     10
+#define XOFF_RING        64
+#define XOFF_BLIND       1000
+#define XOFF_BITS        (MAX_PORTS * 8)
+#define XEVENT_SIZE      (1 << 15)
+#define DEFER_SIZE       64
+
+#define DEFER_COUNT      0
+#define DEFER_HWM        1
+#define DEFER_ARM        2
+
 // ============================================================================
 // Types
 // ============================================================================
@@ -77,11 +89,13 @@ typedef struct frame {
   uint64_t      ts_lo;
   uint32_t      ts_hi;
   int           limit;
+  int           kept;
   int           beats;
   int           cells;
   int           last_bytes;
   int           error;
   uint8_t      *data;
+  uint64_t     *beat_cycle;
   int           eop;
   uint64_t      sop_cycle;
   int           decided;
@@ -156,6 +170,44 @@ typedef struct {
   uint64_t last_cycle;
   int      length;
 } history_t;
+
+typedef struct {
+  uint64_t cycle;
+  int      pair;
+  int      shared;
+  int      headroom;
+} xevent_t;
+
+typedef struct {
+  int shared;
+  int headroom;
+  int low_headroom;
+  int high_headroom;
+  int must;
+  int last_definite;
+  int armed;
+  int count_low;
+  int count_high;
+  int hwm_low;
+  int hwm_high;
+  int hwm_low_on;
+  int old_xoff;
+  int old_xon;
+} xpair_t;
+
+typedef struct {
+  int      value;
+  uint64_t since;
+  int      reported;
+} xbit_t;
+
+typedef struct {
+  uint64_t due;
+  int      kind;
+  int      pair;
+  int      value;
+  int      low;
+} deferred_t;
 
 typedef struct {
   uint32_t scratch;
@@ -257,6 +309,27 @@ static int64_t  decisions;
 static int64_t  ambiguous;
 static int64_t  admitted_total;
 static int      error_count;
+
+static xevent_t   xevents[XEVENT_SIZE];
+static int        xevent_len;
+static xpair_t    xpairs[MAX_PAIRS];
+static xbit_t     xbits[XOFF_BITS];
+static uint32_t   xoff_seen[XOFF_RING][XOFF_BITS / 32];
+static uint64_t   xoff_seen_cycle[XOFF_RING];
+static int        xoff_seen_valid[XOFF_RING];
+static int        xoff_started;
+static uint64_t   xoff_horizon;
+static uint64_t   xoff_blind_until;
+static int64_t    xoff_checked;
+static int64_t    xoff_asserted;
+static deferred_t deferred[DEFER_SIZE];
+static int        deferred_len;
+static int        lossless_buffered;
+static uint64_t   model_now;
+
+static int        snapshot_addr = -1;
+static uint64_t   snapshot_low;
+static int64_t    range_reads;
 
 static char     messages[MSG_SIZE][MSG_LEN];
 static int      msg_head;
@@ -472,8 +545,9 @@ enum {
   REG_RO_ANY,
   REG_IGNORED,
   REG_LFSR,
-  REG_CLEAR,
-  REG_W1C
+  REG_W1C,
+  REG_XOFF_COUNT,
+  REG_HWM
 };
 
 typedef struct {
@@ -482,7 +556,8 @@ typedef struct {
   uint32_t  mask;
   uint32_t  value;
   int       high;
-  uint64_t  counter;
+  int       stat_kind;
+  int       stat_index;
 } regdesc_t;
 
 static regdesc_t rw(uint32_t *store, uint32_t mask)
@@ -514,12 +589,21 @@ static regdesc_t ro(uint32_t value)
 }
 
 // Low words capture the upper half of the counter, high words return the capture
-static regdesc_t counter(uint64_t value, int high)
+static regdesc_t counter(int stat_kind, int stat_index, int high)
 {
   regdesc_t d = kind_only(REG_RO);
 
-  d.high    = high ? 2 : 1;
-  d.counter = value;
+  d.high       = high ? 2 : 1;
+  d.stat_kind  = stat_kind;
+  d.stat_index = stat_index;
+  return d;
+}
+
+static regdesc_t pair_reg(int kind, int pair)
+{
+  regdesc_t d = kind_only(kind);
+
+  d.stat_index = pair;
   return d;
 }
 
@@ -533,14 +617,14 @@ static regdesc_t decode_regs(uint32_t off)
   }
   if (off >= 0x0108 && off < 0x0148) {
     int r = (int)((off - 0x0100) / 8);
-    return counter(drop_count[r], (off & 4) != 0);
+    return counter(BQT_STAT_DROP_REASON, r, (off & 4) != 0);
   }
   if (off >= 0x0200 && off < 0x0200 + 32u * (uint32_t)num_ports) {
     int      p    = (int)((off - 0x0200) / 32);
     uint32_t word = (off - 0x0200) % 32;
-    if (word < 0x08) return counter(p_tx_frames[p], word & 4);
-    if (word < 0x10) return counter(p_tx_bytes[p] & 0xFFFFFFFFFFFFull, word & 4);
-    if (word < 0x18) return counter(p_express[p], word & 4);
+    if (word < 0x08) return counter(BQT_STAT_P_TX_FRAMES, p, word & 4);
+    if (word < 0x10) return counter(BQT_STAT_P_TX_BYTES, p, word & 4);
+    if (word < 0x18) return counter(BQT_STAT_P_EXPRESS, p, word & 4);
   }
   return kind_only(REG_UNMAPPED);
 }
@@ -569,8 +653,10 @@ static regdesc_t decode_adm(uint32_t off)
                   ((uint32_t)pair_xoff[i] << 31));
     }
   }
-  // The pair counters of pairs 16 to 31 would overlap WRED profiles 0 to 3,
-  // which take the address
+  if (off >= 0x0300 && off < 0x0300 + 16u * (uint32_t)num_ports) {
+    int i = (int)((off - 0x0300) / 8);
+    return pair_reg((off & 4) ? REG_HWM : REG_XOFF_COUNT, i);
+  }
   if (off >= 0x0400 && off < 0x0400 + 64u * WRED_PROFILES) {
     int      f    = (int)((off - 0x0400) / 64);
     uint32_t slot = (off - 0x0400) % 64;
@@ -585,13 +671,6 @@ static regdesc_t decode_adm(uint32_t off)
       }
     }
     return kind_only(REG_UNMAPPED);
-  }
-  if (off >= 0x0300 && off < 0x0300 + 32u * (uint32_t)num_ports) {
-    switch (off & 0xC) {
-      case 0x0: return kind_only(REG_RO_ANY);
-      case 0x4: return kind_only(REG_CLEAR);
-      default:  return kind_only(REG_UNMAPPED);
-    }
   }
   return kind_only(REG_UNMAPPED);
 }
@@ -676,10 +755,10 @@ static regdesc_t decode(uint32_t addr)
     uint32_t q    = (addr & 0x3FFFF) / 32;
     uint32_t word = addr % 32;
     if (q >= (uint32_t)num_queues) return kind_only(REG_UNMAPPED);
-    if (word < 0x08) return counter(q_accepted[q], word & 4);
-    if (word < 0x10) return counter(q_dropped[q], word & 4);
-    if (word < 0x18) return counter(q_tx_frames[q], word & 4);
-    return counter(q_tx_bytes[q] & 0xFFFFFFFFFFFFull, word & 4);
+    if (word < 0x08) return counter(BQT_STAT_Q_ACCEPTED, (int)q, word & 4);
+    if (word < 0x10) return counter(BQT_STAT_Q_DROPPED, (int)q, word & 4);
+    if (word < 0x18) return counter(BQT_STAT_Q_TX_FRAMES, (int)q, word & 4);
+    return counter(BQT_STAT_Q_TX_BYTES, (int)q, word & 4);
   }
   switch (window) {
     case 0x0: return decode_regs(off);
@@ -694,14 +773,38 @@ static regdesc_t decode(uint32_t addr)
   }
 }
 
+static uint64_t stat_value(int kind, int index);
+static uint64_t stat_possible(int kind, int index);
+static void     xoff_config_write(uint32_t addr);
+static void     defer(int kind, int pair, int value, int low);
+
+// Counter widths, so that a read can be matched modulo the width
+static uint64_t stat_mask(int kind)
+{
+  switch (kind) {
+    case BQT_STAT_Q_ACCEPTED:
+    case BQT_STAT_Q_DROPPED:
+    case BQT_STAT_Q_TX_FRAMES:
+      return 0xFFFFFFFFull;
+    case BQT_STAT_Q_TX_BYTES:
+    case BQT_STAT_P_TX_BYTES:
+      return 0xFFFFFFFFFFFFull;
+    default:
+      return ~0ull;
+  }
+}
+
 int bqt_model_reg_write(int addr, int data)
 {
-  regdesc_t d     = decode((uint32_t)addr);
-  uint32_t  value = (uint32_t)data;
+  regdesc_t d      = decode((uint32_t)addr);
+  uint32_t  value  = (uint32_t)data;
   uint32_t  window = ((uint32_t)addr >> 16) & 0xF;
 
   switch (d.kind) {
     case REG_RW:
+      if (window == 0x1) {
+        xoff_config_write((uint32_t)addr);
+      }
       *d.store = value & d.mask;
       if (window == 0x3) {
         topology_dirty = 1;
@@ -713,12 +816,27 @@ int bqt_model_reg_write(int addr, int data)
     case REG_LFSR:
       cfg.lfsr = value ? value : 1;
       return 0;
+    case REG_HWM:
+      xpairs[d.stat_index].hwm_high   = xpairs[d.stat_index].high_headroom;
+      xpairs[d.stat_index].hwm_low    = 0;
+      xpairs[d.stat_index].hwm_low_on = 0;
+      return 0;
     case REG_IGNORED:
-    case REG_CLEAR:
     case REG_W1C:
       return 0;
     default:
       return 1;
+  }
+}
+
+// The clear takes effect somewhere inside the access, so the lower bound of
+// the high-water mark only starts collecting once the access has ended
+void bqt_model_write_end(int addr)
+{
+  regdesc_t d = decode((uint32_t)addr);
+
+  if (d.kind == REG_HWM) {
+    defer(DEFER_ARM, d.stat_index, 0, 0);
   }
 }
 
@@ -738,19 +856,92 @@ int bqt_model_reg_read(int addr, int *data)
       return BQT_READ_EXACT;
     case REG_RO:
       if (d.high == 1) {
-        captured_high = (uint32_t)(d.counter >> 32);
-        *data = (int)(uint32_t)d.counter;
+        uint64_t value = stat_value(d.stat_kind, d.stat_index);
+        captured_high = (uint32_t)(value >> 32);
+        *data = (int)(uint32_t)value;
       } else if (d.high == 2) {
         *data = (int)captured_high;
       } else {
         *data = (int)d.value;
       }
       return BQT_READ_EXACT;
+    case REG_XOFF_COUNT:
+    case REG_HWM:
+      return BQT_READ_RANGE;
     case REG_UNMAPPED:
       return BQT_READ_SLVERR;
     default:
       return BQT_READ_ANY;
   }
+}
+
+// Lower bounds are taken when the access starts
+void bqt_model_read_begin(int addr)
+{
+  regdesc_t d = decode((uint32_t)addr);
+
+  snapshot_addr = addr;
+  snapshot_low  = 0;
+  if (d.kind == REG_RO && d.high == 1) {
+    snapshot_low = stat_value(d.stat_kind, d.stat_index);
+  } else if (d.kind == REG_XOFF_COUNT) {
+    snapshot_low = (uint64_t)xpairs[d.stat_index].count_low;
+  } else if (d.kind == REG_HWM) {
+    snapshot_low = xpairs[d.stat_index].hwm_low_on ? (uint64_t)xpairs[d.stat_index].hwm_low : 0;
+  }
+}
+
+// Checks a completed read. Counters accept any value they held during the
+// access, and the XOFF registers are checked once the model has caught up
+int bqt_model_read_end(int addr, int value, int slverr, int compare)
+{
+  int      before = error_count;
+  uint32_t seen   = (uint32_t)value;
+  int      kind;
+  int      predicted;
+  regdesc_t d     = decode((uint32_t)addr);
+  uint64_t low    = snapshot_addr == addr ? snapshot_low : 0;
+
+  snapshot_addr = -1;
+  if (d.kind == REG_UNMAPPED) {
+    if (!slverr) fail("APB read of %05x: expected pslverr", addr);
+    return error_count - before;
+  }
+  if (slverr) {
+    fail("APB read of %05x: unexpected pslverr", addr);
+    return error_count - before;
+  }
+
+  if (d.kind == REG_RO && d.high == 1) {
+    uint64_t mask  = stat_mask(d.stat_kind);
+    uint64_t high  = stat_value(d.stat_kind, d.stat_index) + stat_possible(d.stat_kind, d.stat_index);
+    uint64_t found;
+    int      ok;
+    if (low > high) low = high;
+    range_reads++;
+    found = low + (uint32_t)(seen - (uint32_t)low);
+    ok    = found <= high;
+    if (!ok) found = high;
+    captured_high = (uint32_t)((found & mask) >> 32);
+    if (!ok && compare) {
+      fail("APB read of %05x: %08x, expected %llu to %llu", addr, seen, (unsigned long long)low,
+           (unsigned long long)high);
+    }
+    return error_count - before;
+  }
+
+  if (d.kind == REG_XOFF_COUNT || d.kind == REG_HWM) {
+    if (compare) {
+      defer(d.kind == REG_XOFF_COUNT ? DEFER_COUNT : DEFER_HWM, d.stat_index, value, (int)low);
+    }
+    return error_count - before;
+  }
+
+  kind = bqt_model_reg_read(addr, &predicted);
+  if (compare && kind == BQT_READ_EXACT && seen != (uint32_t)predicted) {
+    fail("APB read of %05x: %08x, expected %08x", addr, seen, (uint32_t)predicted);
+  }
+  return error_count - before;
 }
 
 void bqt_model_port_rate(int port, int mbps)
@@ -763,6 +954,304 @@ void bqt_model_port_rate(int port, int mbps)
 void bqt_model_latency_check(int enable)
 {
   latency_check = enable;
+}
+
+// ============================================================================
+// XOFF tracking
+// ============================================================================
+
+// Pair counts are rebuilt per beat on a timeline that trails the current
+// cycle by XOFF_LAG, long enough for every decision to be reported. A release
+// is placed at the first presentation of the frame's last beat, its latest
+// possible time. Frames whose last cell may already have been read give the
+// lower bound of each count, and frames not yet decided the upper bound.
+
+static void xevent_push(uint64_t cycle, int pair, int shared, int headroom)
+{
+  xevent_t *e;
+
+  if (xevent_len == XEVENT_SIZE) {
+    fail("XOFF timeline full");
+    return;
+  }
+  e = &xevents[xevent_len++];
+  e->cycle    = cycle;
+  e->pair     = pair;
+  e->shared   = shared;
+  e->headroom = headroom;
+}
+
+static void xoff_charge(const frame_t *f, int beat)
+{
+  if (f->pair < 0 || beat >= f->kept) return;
+  if (f->pool == POOL_HEADROOM) {
+    xevent_push(f->beat_cycle[beat], f->pair, 0, 1);
+  } else {
+    xevent_push(f->beat_cycle[beat], f->pair, 1, 0);
+  }
+}
+
+static void xoff_release(const frame_t *f, uint64_t cycle)
+{
+  if (f->pair < 0) return;
+  if (f->pool == POOL_HEADROOM) {
+    xevent_push(cycle, f->pair, 0, -f->cells);
+  } else {
+    xevent_push(cycle, f->pair, -f->cells, 0);
+  }
+}
+
+static void defer(int kind, int pair, int value, int low)
+{
+  deferred_t *d;
+
+  if (deferred_len == DEFER_SIZE) {
+    fail("too many deferred register checks");
+    return;
+  }
+  d = &deferred[deferred_len++];
+  d->due   = model_now;
+  d->kind  = kind;
+  d->pair  = pair;
+  d->value = value;
+  d->low   = low;
+}
+
+// Threshold and class writes reach the core at an unknown point of the access
+static void xoff_config_write(uint32_t addr)
+{
+  uint32_t off = addr & 0xFFFF;
+  int      i;
+
+  if (off != 0 && !(off >= 0x0100 && off < 0x0300 && (off & 0xC) != 0xC)) return;
+  if (xoff_blind_until < model_now) {
+    for (i = 0; i < MAX_PAIRS; i++) {
+      xpairs[i].old_xoff = (int)cfg.xoff_thresh[i];
+      xpairs[i].old_xon  = (int)cfg.xon_thresh[i];
+    }
+  }
+  xoff_blind_until = model_now + XOFF_BLIND;
+}
+
+static int xoff_bit(int pair)
+{
+  int c = pair % 2;
+
+  return (pair / 2) * 8 + (int)((cfg.lossless >> (4 * c)) & 7);
+}
+
+static void xoff_step(uint64_t c)
+{
+  int possible[MAX_PAIRS];
+  int early_shared[MAX_PAIRS];
+  int early_headroom[MAX_PAIRS];
+  int wanted[XOFF_BITS];
+  int blind = c <= xoff_blind_until;
+  int i;
+  int j;
+  int p;
+
+  memset(possible, 0, sizeof(possible));
+  memset(early_shared, 0, sizeof(early_shared));
+  memset(early_headroom, 0, sizeof(early_headroom));
+
+  // Events up to the horizon, and releases after it that may have come earlier
+  j = 0;
+  for (i = 0; i < xevent_len; i++) {
+    xevent_t *e = &xevents[i];
+    if (e->cycle <= c) {
+      xpairs[e->pair].shared   += e->shared;
+      xpairs[e->pair].headroom += e->headroom;
+    } else {
+      if (e->shared < 0) early_shared[e->pair] -= e->shared;
+      if (e->headroom < 0) early_headroom[e->pair] -= e->headroom;
+      xevents[j++] = *e;
+    }
+  }
+  xevent_len = j;
+
+  // Undecided frames may be charged to either pool
+  for (i = 0; i < pend_len; i++) {
+    frame_t *g = pending[(pend_head + i) % PEND_SIZE];
+    int      k;
+    if (g->decided || g->express || g->qid >= MAX_QUEUES) continue;
+    k = lossless_class(g->prio);
+    if (k < 0) continue;
+    possible[2 * g->in_port + k] += g->beats < g->kept ? g->beats : g->kept;
+  }
+
+  // Frames whose last cell may have been read already
+  if (lossless_buffered > 0) {
+    for (p = 0; p < num_ports; p++) {
+      int limit = port_limit(p) + 2;
+      if (!port_used[p]) continue;
+      for (i = 0; i < port_list_len[p]; i++) {
+        int      ahead = 0;
+        frame_t *g;
+        for (g = queues[port_list[p][i]].head; g; g = g->next) {
+          ahead += g->cells - g->presented;
+          if (ahead > limit || !g->eop) break;
+          if (g->pair < 0 || !g->charged || g->beat_cycle[g->cells - 1] > c) continue;
+          if (g->pool == POOL_HEADROOM) {
+            early_headroom[g->pair] += g->cells;
+          } else {
+            early_shared[g->pair] += g->cells;
+          }
+        }
+      }
+    }
+  }
+
+  // Pair states, assertion counts and high-water marks
+  for (i = 0; i < 2 * num_ports; i++) {
+    xpair_t *x          = &xpairs[i];
+    int      on         = (int)cfg.xoff_thresh[i];
+    int      off        = (int)cfg.xon_thresh[i];
+    int      high_sh    = x->shared + possible[i];
+    int      high_hr    = x->headroom + possible[i];
+    int      low_sh     = x->shared - early_shared[i];
+    int      low_hr     = x->headroom - early_headroom[i];
+    int      may_on;
+    int      may_off;
+    int      must_on;
+    int      must_off;
+
+    if (low_sh < 0) low_sh = 0;
+    if (low_hr < 0) low_hr = 0;
+    x->low_headroom  = low_hr;
+    x->high_headroom = high_hr;
+
+    may_on   = high_sh >= on || high_hr > 0;
+    may_off  = low_sh <= off && low_hr == 0;
+    must_on  = (low_sh >= on && on > 0) || low_hr > 0;
+    must_off = high_sh <= off && high_sh < on && high_hr == 0;
+    if (blind) {
+      may_on   = may_on || high_sh >= x->old_xoff;
+      may_off  = may_off || (low_sh <= x->old_xon && low_hr == 0);
+      must_on  = 0;
+      must_off = 0;
+    }
+
+    if (must_on) {
+      x->must = 1;
+    } else if (must_off) {
+      x->must = 0;
+    } else if ((x->must == 1 && may_off) || (x->must == 0 && may_on)) {
+      x->must = -1;
+    }
+
+    if (x->must == 1 && x->last_definite == 0) x->count_low++;
+    if (x->must >= 0) x->last_definite = x->must;
+    if (x->armed && may_on) {
+      x->count_high++;
+      x->armed = 0;
+    } else if (!x->armed && may_off) {
+      x->armed = 1;
+    }
+
+    if (high_hr > x->hwm_high) x->hwm_high = high_hr;
+    if (x->hwm_low_on && low_hr > x->hwm_low) x->hwm_low = low_hr;
+  }
+
+  // Output bits, either pair of a shared priority asserting it
+  for (i = 0; i < XOFF_BITS; i++) wanted[i] = 0;
+  for (i = 0; i < 2 * num_ports; i++) {
+    int b = xoff_bit(i);
+    if (xpairs[i].must == 1) {
+      wanted[b] = 1;
+    } else if (xpairs[i].must < 0 && wanted[b] != 1) {
+      wanted[b] = -1;
+    }
+  }
+  for (i = 0; i < XOFF_BITS; i++) {
+    xbit_t *x    = &xbits[i];
+    int     slot = (int)(c % XOFF_RING);
+    int     seen;
+    if (blind) wanted[i] = -1;
+    if (wanted[i] != x->value) {
+      x->value    = wanted[i];
+      x->since    = c;
+      x->reported = 0;
+    }
+    if (x->value < 0 || c < x->since + XOFF_LATENCY) continue;
+    if (!xoff_seen_valid[slot] || xoff_seen_cycle[slot] != c) continue;
+    seen = (int)((xoff_seen[slot][i / 32] >> (i % 32)) & 1);
+    xoff_checked++;
+    xoff_asserted += x->value;
+    if (seen != x->value && !x->reported) {
+      x->reported = 1;
+      fail("pfc_xoff of port %d priority %d is %d at cycle %llu, expected %d since cycle %llu",
+           i / 8, i % 8, seen, (unsigned long long)c, x->value, (unsigned long long)x->since);
+    }
+  }
+
+  // Register reads and clears that waited for the horizon
+  j = 0;
+  for (i = 0; i < deferred_len; i++) {
+    deferred_t *d = &deferred[i];
+    xpair_t    *x = &xpairs[d->pair];
+    if (d->due > c) {
+      deferred[j++] = *d;
+      continue;
+    }
+    if (d->kind == DEFER_ARM) {
+      x->hwm_low_on = 1;
+      x->hwm_low    = x->low_headroom;
+    } else if (d->kind == DEFER_COUNT) {
+      if (d->value < d->low || d->value > x->count_high) {
+        fail("XOFF_COUNT[%d] reads %d, expected %d to %d", d->pair, d->value, d->low, x->count_high);
+      }
+    } else {
+      if (d->value < d->low || d->value > x->hwm_high) {
+        fail("HEADROOM_HWM[%d] reads %d, expected %d to %d", d->pair, d->value, d->low, x->hwm_high);
+      }
+    }
+  }
+  deferred_len = j;
+}
+
+static void xoff_advance(uint64_t now)
+{
+  model_now = now;
+  if (!xoff_started) {
+    int i;
+    xoff_started = 1;
+    xoff_horizon = now - 1;
+    for (i = 0; i < XOFF_BITS; i++) xbits[i].since = now;
+  }
+  while (xoff_horizon + XOFF_LAG < now) {
+    xoff_horizon++;
+    xoff_step(xoff_horizon);
+  }
+}
+
+static void xoff_clear(void)
+{
+  int i;
+
+  memset(xpairs, 0, sizeof(xpairs));
+  memset(xbits, 0, sizeof(xbits));
+  memset(xoff_seen_valid, 0, sizeof(xoff_seen_valid));
+  for (i = 0; i < MAX_PAIRS; i++) {
+    xpairs[i].armed    = 1;
+    xpairs[i].old_xoff = 0x7FFF;
+  }
+  xevent_len        = 0;
+  deferred_len      = 0;
+  xoff_started      = 0;
+  xoff_blind_until  = 0;
+  lossless_buffered = 0;
+}
+
+int bqt_model_xoff_sample(long long cycle, const svBitVecVal *xoff)
+{
+  int slot = (int)((uint64_t)cycle % XOFF_RING);
+  int i;
+
+  for (i = 0; i < XOFF_BITS / 32; i++) xoff_seen[slot][i] = xoff[i];
+  xoff_seen_cycle[slot] = (uint64_t)cycle;
+  xoff_seen_valid[slot] = 1;
+  return 0;
 }
 
 // ============================================================================
@@ -814,6 +1303,7 @@ static void queue_push(frame_t *f)
   q->tail = f;
   q->frames++;
   queued_frames++;
+  if (f->pair >= 0) lossless_buffered++;
 }
 
 static void queue_unlink(frame_t *f)
@@ -839,6 +1329,7 @@ static void queue_unlink(frame_t *f)
   }
   q->frames--;
   queued_frames--;
+  if (f->pair >= 0) lossless_buffered--;
   if (q->frames == 0) {
     list_remove(f->queue);
   }
@@ -943,11 +1434,13 @@ static void release(frame_t *f, uint64_t cycle)
     p_tx_bytes[f->port] += (uint64_t)(64 * (f->cells - 1) + f->last_bytes);
   }
   update_xoff(f->pair);
+  xoff_release(f, cycle);
   log_event(cycle, EVENT_RELEASE, f);
 }
 
 static void frame_free(frame_t *f)
 {
+  free(f->beat_cycle);
   free(f->data);
   free(f);
 }
@@ -980,7 +1473,8 @@ static verdict_t judge(const frame_t *f, const occupancy_t *o)
   }
 
   if (f->express) {
-    int need = ((int)cfg.express_max_len + 63) / 64;
+    int limit = cfg.express_max_len > JUMBO ? JUMBO : (int)cfg.express_max_len;
+    int need  = limit == 0 ? 1 : (limit + 63) / 64;
     v.path = 1;
     if (o->express_reserved >= EXPRESS_DEPTH) {
       v.reason = DROP_EXPRESS_FIFO;
@@ -1191,6 +1685,7 @@ static int decide_one(frame_t *f, const stat_event_t *s)
   int         reason;
   int         pool;
   int         unclear;
+  int         i;
 
   bound_occupancy(f, &high, &low);
   vh = judge(f, &high);
@@ -1269,6 +1764,7 @@ static int decide_one(frame_t *f, const stat_event_t *s)
       express_reserved[f->qid - MAX_QUEUES]++;
     }
     queue_push(f);
+    for (i = 0; i < f->beats && i < f->kept; i++) xoff_charge(f, i);
     if (f->eop) charge(f);
   } else {
     drop_count[reason]++;
@@ -1349,12 +1845,15 @@ int bqt_model_in_beat(long long cycle, const svBitVecVal *data, long long keep, 
     f->pool      = POOL_NONE;
     f->sop_cycle = (uint64_t)cycle;
     if (f->express) {
-      f->limit = (int)cfg.express_max_len;
+      f->limit = cfg.express_max_len > JUMBO ? JUMBO : (int)cfg.express_max_len;
     } else {
       int p = f->in_port < num_ports ? f->in_port : 0;
       f->limit = cfg.port_max_len[p] > JUMBO ? JUMBO : (int)cfg.port_max_len[p];
     }
-    f->data = (uint8_t *)calloc((size_t)((f->limit + 63) / 64 + 1) * 64, 1);
+    f->kept = (f->limit + 63) / 64;
+    if (f->kept == 0) f->kept = 1;
+    f->data       = (uint8_t *)calloc((size_t)(f->kept + 1) * 64, 1);
+    f->beat_cycle = (uint64_t *)calloc((size_t)f->kept, sizeof(uint64_t));
     ingress_frame = f;
     if (pend_len == PEND_SIZE) {
       fail("more than %d admission decisions outstanding", PEND_SIZE);
@@ -1365,9 +1864,10 @@ int bqt_model_in_beat(long long cycle, const svBitVecVal *data, long long keep, 
   }
 
   index = f->beats++;
-  kept  = (f->limit + 63) / 64;
+  kept  = f->kept;
   if (index < kept) {
     beat_bytes(data, f->data + 64 * index);
+    f->beat_cycle[index] = (uint64_t)cycle;
     f->cells = index + 1;
     if (!last && k != ~0ull) {
       f->error = 1;
@@ -1381,9 +1881,15 @@ int bqt_model_in_beat(long long cycle, const svBitVecVal *data, long long keep, 
     }
   }
 
+  if (index < kept && f->decided && f->accepted) {
+    xoff_charge(f, index);
+  }
+
+  // A frame over its limit in bytes or in beats is cut, and a zero limit
+  // still keeps one beat
   if (last) {
-    int length = 64 * (f->beats - 1) + highest_keep(k);
-    if (f->beats > kept || length > f->limit) {
+    int total = 64 * (f->beats - 1) + highest_keep(k);
+    if (f->beats > kept || total > f->limit) {
       f->cells      = kept;
       f->last_bytes = f->limit - 64 * (kept - 1);
       f->error      = 1;
@@ -1431,7 +1937,9 @@ int bqt_model_tick(long long cycle)
 {
   int before = error_count;
 
+  model_now = (uint64_t)cycle;
   decide_ready((uint64_t)cycle);
+  xoff_advance((uint64_t)cycle);
   return error_count - before;
 }
 
@@ -1727,6 +2235,8 @@ static void clear_state(void)
   hints_received = 0;
   regular_admitted = 0;
   captured_high  = 0;
+  snapshot_addr  = -1;
+  xoff_clear();
 }
 
 void bqt_model_init(int ports, int sites, int services)
@@ -1759,9 +2269,85 @@ int bqt_model_outstanding(void)
   return pend_len + (ingress_frame ? 1 : 0) + queued_frames;
 }
 
+int bqt_model_port_frames(int port)
+{
+  int total = 0;
+  int i;
+
+  if (port < 0 || port >= num_ports) return 0;
+  for (i = 0; i < port_list_len[port]; i++) total += queues[port_list[port][i]].frames;
+  return total;
+}
+
 int bqt_model_xoff(int pair)
 {
   return (pair >= 0 && pair < MAX_PAIRS) ? pair_xoff[pair] : 0;
+}
+
+static uint64_t stat_value(int kind, int index)
+{
+  switch (kind) {
+    case BQT_STAT_Q_ACCEPTED:  return q_accepted[index];
+    case BQT_STAT_Q_DROPPED:   return q_dropped[index];
+    case BQT_STAT_Q_TX_FRAMES: return q_tx_frames[index];
+    case BQT_STAT_Q_TX_BYTES:  return q_tx_bytes[index] & 0xFFFFFFFFFFFFull;
+    case BQT_STAT_P_TX_FRAMES: return p_tx_frames[index];
+    case BQT_STAT_P_TX_BYTES:  return p_tx_bytes[index] & 0xFFFFFFFFFFFFull;
+    case BQT_STAT_P_EXPRESS:   return p_express[index];
+    case BQT_STAT_DROP_REASON: return drop_count[index];
+    default:                   return 0;
+  }
+}
+
+// Frames of one queue whose last cell may have been read but not presented
+static void read_candidates(int queue, int port, uint64_t *frames, uint64_t *bytes)
+{
+  int      limit = read_ahead(port);
+  int      ahead = 0;
+  frame_t *g;
+
+  if (port < 0 || !port_used[port]) return;
+  for (g = queues[queue].head; g; g = g->next) {
+    ahead += g->cells - g->presented;
+    if (ahead > limit || !g->eop) break;
+    *frames += 1;
+    *bytes  += (uint64_t)(64 * (g->cells - 1) + g->last_bytes);
+  }
+}
+
+// How far a counter may be ahead of the model: decisions made but not yet
+// reported, and frames sent in the design before their last beat is seen
+static uint64_t stat_possible(int kind, int index)
+{
+  uint64_t frames = 0;
+  uint64_t bytes  = 0;
+  int      i;
+
+  switch (kind) {
+    case BQT_STAT_Q_ACCEPTED:
+    case BQT_STAT_Q_DROPPED:
+    case BQT_STAT_DROP_REASON:
+      for (i = 0; i < pend_len; i++) {
+        const frame_t *g = pending[(pend_head + i) % PEND_SIZE];
+        if (kind == BQT_STAT_DROP_REASON || g->qid == index) frames++;
+      }
+      return frames;
+    case BQT_STAT_Q_TX_FRAMES:
+    case BQT_STAT_Q_TX_BYTES:
+      read_candidates(index, queues[index].port, &frames, &bytes);
+      return kind == BQT_STAT_Q_TX_FRAMES ? frames : bytes;
+    case BQT_STAT_P_TX_FRAMES:
+    case BQT_STAT_P_TX_BYTES:
+      for (i = 0; i < port_list_len[index]; i++) {
+        read_candidates(port_list[index][i], index, &frames, &bytes);
+      }
+      return kind == BQT_STAT_P_TX_FRAMES ? frames : bytes;
+    case BQT_STAT_P_EXPRESS:
+      read_candidates(MAX_QUEUES + index, index, &frames, &bytes);
+      return frames;
+    default:
+      return 0;
+  }
 }
 
 long long bqt_model_stat(int kind, int index)
@@ -1786,6 +2372,9 @@ long long bqt_model_stat(int kind, int index)
     case BQT_STAT_PAIR_HEADROOM:  return pair_headroom[index];
     case BQT_STAT_LOSSLESS_DROPS: return lossless_drops;
     case BQT_STAT_EXPRESS_SLACK:  return express_slack == INT64_MAX ? 0 : express_slack;
+    case BQT_STAT_XOFF_CHECKED:   return xoff_checked;
+    case BQT_STAT_RANGE_READS:    return range_reads;
+    case BQT_STAT_XOFF_ASSERTED:  return xoff_asserted;
     default:                      return 0;
   }
 }

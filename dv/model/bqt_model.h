@@ -19,6 +19,7 @@ extern "C" {
 #define BQT_READ_EXACT   0
 #define BQT_READ_ANY     1
 #define BQT_READ_SLVERR  2
+#define BQT_READ_RANGE   3
 
 // Statistics selectors for bqt_model_stat
 #define BQT_STAT_Q_ACCEPTED     0
@@ -39,6 +40,9 @@ extern "C" {
 #define BQT_STAT_PAIR_HEADROOM  15
 #define BQT_STAT_LOSSLESS_DROPS 16
 #define BQT_STAT_EXPRESS_SLACK  17
+#define BQT_STAT_XOFF_CHECKED   18
+#define BQT_STAT_RANGE_READS    19
+#define BQT_STAT_XOFF_ASSERTED  20
 
 // ============================================================================
 // Setup and configuration mirror
@@ -49,6 +53,9 @@ void bqt_model_reset(void);
 void bqt_model_apb_reset(void);
 int  bqt_model_reg_write(int addr, int data);
 int  bqt_model_reg_read(int addr, int *data);
+void bqt_model_read_begin(int addr);
+int  bqt_model_read_end(int addr, int value, int slverr, int compare);
+void bqt_model_write_end(int addr);
 void bqt_model_port_rate(int port, int mbps);
 void bqt_model_latency_check(int enable);
 void bqt_model_mac_held(int port, int held);
@@ -65,6 +72,7 @@ int  bqt_model_enq_pool(int queue, int pool);
 int  bqt_model_out_beat(long long cycle, int port, const svBitVecVal *data,
                         long long keep, int last, const svBitVecVal *tuser);
 int  bqt_model_tick(long long cycle);
+int  bqt_model_xoff_sample(long long cycle, const svBitVecVal *xoff);
 
 // ============================================================================
 // Queries
@@ -76,6 +84,7 @@ const char *bqt_model_message(void);
 long long   bqt_model_stat(int kind, int index);
 int         bqt_model_xoff(int pair);
 int         bqt_model_egress_port(int queue);
+int         bqt_model_port_frames(int port);
 
 // ============================================================================
 // Long-run shares

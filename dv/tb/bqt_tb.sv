@@ -234,6 +234,9 @@ module bqt_tb;
              cycle, bqt_model_stat(STAT_DECISIONS, 0), bqt_model_stat(STAT_AMBIGUOUS, 0),
              bqt_model_stat(STAT_ADMITTED, 0), bqt_model_stat(STAT_EXPRESS_COUNT, 0),
              bqt_model_stat(STAT_EXPRESS_WORST, 0), bqt_model_stat(STAT_EXPRESS_SLACK, 0));
+    $display("[%0d] pfc_xoff bit checks %0d (%0d asserted), counter reads checked by range %0d", cycle,
+             bqt_model_stat(STAT_XOFF_CHECKED, 0), bqt_model_stat(STAT_XOFF_ASSERTED, 0),
+             bqt_model_stat(STAT_RANGE_READS, 0));
     if (error_count == 0) begin
       $display("TEST %s PASSED", test_name);
       $finish;
@@ -297,6 +300,7 @@ module bqt_tb;
       s_axis_tvalid <= 1'b0;
     end else begin
       if (s_axis_tvalid && s_axis_tready) begin
+        if (current_beat == 0) current.accept_cycle = cycle;
         current_beat++;
         if (s_axis_tlast) current = null;
       end
@@ -334,9 +338,13 @@ module bqt_tb;
 
   int tready_low_percent;
   int tready_run;
+  bit tready_hold;
 
   always @(posedge clk) begin
-    if (tready_run > 0) begin
+    if (tready_hold) begin
+      m_axis_tready <= 1'b0;
+      tready_run    <= 0;
+    end else if (tready_run > 0) begin
       tready_run <= tready_run - 1;
     end else begin
       m_axis_tready <= tready_low_percent == 0 || $urandom_range(99) >= tready_low_percent;
@@ -353,9 +361,26 @@ module bqt_tb;
   // Model feed
   // ==========================================================================
 
-  bit     egress_held;
-  bit     egress_in_frame[PORTS];
-  int     egress_sops[PORTS];
+  typedef struct {
+    longint    cycle;
+    int        port;
+    int        tag;
+    bit        express;
+    bit [79:0] timestamp;
+  } egress_start_t;
+
+  bit            egress_held;
+  bit            egress_in_frame[PORTS];
+  int            egress_sops[PORTS];
+  int            egress_eops[PORTS];
+  longint        egress_eop_cycle[PORTS];
+  bit            egress_logging;
+  egress_start_t egress_starts[$];
+  bqt_frame      sent_by_tag[int];
+
+  function automatic int beat_tag(logic [DATA_W-1:0] data);
+    return int'(data[8*TAG_BYTE+:32]);
+  endfunction
 
   always @(posedge clk) begin
     if (model_on && rst_n) begin
@@ -368,8 +393,18 @@ module bqt_tb;
         void'(bqt_model_out_beat(cycle, port, m_axis_tdata, m_axis_tkeep,
                                  int'(m_axis_tlast === 1'b1), m_axis_tuser));
         if (port < PORTS) begin
-          if (!egress_in_frame[port]) egress_sops[port]++;
+          if (!egress_in_frame[port]) begin
+            egress_sops[port]++;
+            if (egress_logging) begin
+              egress_starts.push_back('{cycle, port, beat_tag(m_axis_tdata), m_axis_tuser[1] === 1'b1,
+                                        m_axis_tuser[TUSER_OUT_W-1:2]});
+            end
+          end
           egress_in_frame[port] = m_axis_tlast !== 1'b1;
+          if (m_axis_tlast === 1'b1) begin
+            egress_eops[port]++;
+            egress_eop_cycle[port] = cycle;
+          end
         end
       end
       if (u_dut.in_stat.valid === 1'b1) begin
@@ -379,6 +414,7 @@ module bqt_tb;
       if (u_dut.enq_req.valid === 1'b1 && u_dut.enq_ready === 1'b1) begin
         void'(bqt_model_enq_pool(int'(u_dut.enq_req.queue), int'(u_dut.enq_req.attr.pool)));
       end
+      void'(bqt_model_xoff_sample(cycle, pfc_xoff));
       void'(bqt_model_tick(cycle));
       drain_messages();
     end
@@ -397,6 +433,7 @@ module bqt_tb;
   bit     port_enabled[PORTS];
   longint wire_bytes[PORTS];
   longint wire_frames[PORTS];
+  bit     [PORTS-1:0] credit_extra;
 
   function automatic int keep_bytes(logic [KEEP_W-1:0] keep);
     for (int i = KEEP_W - 1; i >= 0; i--) begin
@@ -436,7 +473,8 @@ module bqt_tb;
       end
     end
     for (int p = 0; p < PORTS; p++) bqt_model_mac_held(p, mac_held[p]);
-    credit_return <= pulse;
+    credit_return <= pulse | credit_extra;
+    credit_extra = '0;
   end
 
   task automatic flush_macs();
@@ -517,6 +555,7 @@ module bqt_tb;
   bit      apb_busy;
   bit      apb_aborted;
   bit      apb_trace;
+  bit      apb_unbounded;
   realtime apb_done_time;
 
   // An APB reset ends the transfer in flight, as it would in the master
@@ -553,10 +592,11 @@ module bqt_tb;
     apb_done_time = $realtime;
     psel          <= 1'b0;
     penable       <= 1'b0;
-    if (!timed_out && $realtime - start > APB_BOUND * 1ps) begin
+    if (!timed_out && !apb_unbounded && $realtime - start > APB_BOUND * 1ps) begin
       tb_error($sformatf("APB access to %05h took %0t, bound %0d ps", addr, $realtime - start,
                          APB_BOUND));
     end
+    if (!timed_out) apb_unbounded = 0;
     if (timed_out && !apb_aborted) tb_error($sformatf("APB access to %05h never completed", addr));
     apb_busy = 0;
   endtask
@@ -566,8 +606,11 @@ module bqt_tb;
     int rdata;
     bit error;
     bit timed_out;
-    int expect_error = bqt_model_reg_write(addr, data);
+    int expect_error;
+    while (apb_busy || !presetn) @(posedge pclk);
+    expect_error = bqt_model_reg_write(addr, data);
     apb_access(1'b1, addr, data, rdata, error, timed_out);
+    bqt_model_write_end(addr);
     if (timed_out) return;
     if (int'(error) != expect_error) begin
       tb_error($sformatf("APB write to %05h: pslverr %0d, expected %0d", addr, error,
@@ -575,21 +618,16 @@ module bqt_tb;
     end
   endtask
 
+  // Counters are checked against the range they covered during the access
   task automatic reg_access_read(input int addr, output int data, input bit compare);
-    int predicted;
-    int kind;
     bit error;
     bit timed_out;
+    while (apb_busy || !presetn) @(posedge pclk);
+    bqt_model_read_begin(addr);
     apb_access(1'b0, addr, 0, data, error, timed_out);
-    kind = bqt_model_reg_read(addr, predicted);
     if (timed_out) return;
-    if (kind == READ_SLVERR) begin
-      if (!error) tb_error($sformatf("APB read of %05h: expected pslverr", addr));
-    end else if (error) begin
-      tb_error($sformatf("APB read of %05h: unexpected pslverr", addr));
-    end else if (compare && kind == READ_EXACT && data != predicted) begin
-      tb_error($sformatf("APB read of %05h: %08h, expected %08h", addr, data, predicted));
-    end
+    void'(bqt_model_read_end(addr, data, int'(error), int'(compare)));
+    drain_messages();
   endtask
 
   task automatic reg_read(input int addr, output int data);
@@ -644,8 +682,11 @@ module bqt_tb;
     model_on = 1'b1;
   endtask
 
+  // The first access after an APB reset that cut one off may wait for it to
+  // finish in the core, so it is exempt from the access bound
   task automatic apb_reset(input int cycles = 4);
     @(negedge pclk);
+    if (apb_busy) apb_unbounded = 1;
     presetn = 1'b0;
     bqt_model_apb_reset();
     repeat (cycles) @(posedge pclk);
@@ -712,7 +753,23 @@ module bqt_tb;
     f.color   = color;
     upstream[in_port].push_back(f);
     if (qid < EXPRESS_BASE) touched_queue[qid] = 1;
+    if (egress_logging && f.kind == KIND_UDP) sent_by_tag[f.tag] = f;
   endtask
+
+  // Frame of a logged egress start, null for frames without a tag
+  function automatic bqt_frame started_frame(egress_start_t start);
+    if (start.express || !sent_by_tag.exists(start.tag)) return null;
+    return sent_by_tag[start.tag];
+  endfunction
+
+  // Egress priority of a regular queue under the reset PRIO_MAP
+  function automatic int queue_prio(int qid);
+    return (32'hFAC688 >> (3 * (qid % 8))) & 7;
+  endfunction
+
+  function automatic real cycles_per_byte(int mbps);
+    return real'(BYTE_UNITS) / real'(mbps);
+  endfunction
 
   function automatic int upstream_frames();
     int total = int'(current != null);
@@ -760,7 +817,11 @@ module bqt_tb;
       if (port_enabled[p]) reg_expect(DEQ_CREDITS + 4 * p, port_limit[p]);
     end
     reg_expect(DEQ_CREDIT_ERR, 0);
-    for (int i = 0; i < 2 * PORTS; i++) reg_read(ADM_PAIR + 16 * i + 'hC, data);
+    for (int i = 0; i < 2 * PORTS; i++) begin
+      reg_read(ADM_PAIR + 16 * i + 'hC, data);
+      reg_read(ADM_PAIR_STATS + 8 * i, data);
+      reg_read(ADM_PAIR_STATS + 8 * i + 4, data);
+    end
   endtask
 
   task automatic check_statistics();
@@ -796,6 +857,15 @@ module bqt_tb;
   `include "bqt_test_errors.svh"
   `include "bqt_test_admission.svh"
   `include "bqt_test_resets.svh"
+  `include "bqt_test_pause_queued.svh"
+  `include "bqt_test_release_burst.svh"
+  `include "bqt_test_sync_credit.svh"
+  `include "bqt_test_sync_jumbo.svh"
+  `include "bqt_test_express_cap.svh"
+  `include "bqt_test_credits.svh"
+  `include "bqt_test_express_full.svh"
+  `include "bqt_test_stats.svh"
+  `include "bqt_test_cut_rule.svh"
 
   initial begin
     string path;
@@ -825,8 +895,20 @@ module bqt_tb;
       "errors":         test_errors();
       "admission":      test_admission();
       "resets":         test_resets();
+      "pause_queued":   test_pause_queued();
+      "release_burst":  test_release_burst();
+      "sync_credit":    test_sync_credit();
+      "sync_jumbo":     test_sync_jumbo();
+      "express_cap":    test_express_cap();
+      "credits":        test_credits();
+      "express_full":   test_express_full();
+      "stats":          test_stats();
+      "cut_rule":       test_cut_rule();
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
+
+    // The model checks pfc_xoff and the XOFF registers a few cycles behind
+    repeat (64) @(posedge clk);
     finish_test();
   end
 

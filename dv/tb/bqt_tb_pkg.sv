@@ -14,6 +14,10 @@ package bqt_tb_pkg;
   import "DPI-C" function void bqt_model_apb_reset();
   import "DPI-C" function int bqt_model_reg_write(input int addr, input int data);
   import "DPI-C" function int bqt_model_reg_read(input int addr, output int data);
+  import "DPI-C" function void bqt_model_read_begin(input int addr);
+  import "DPI-C" function int bqt_model_read_end(input int addr, input int value, input int slverr,
+                                                 input int compare);
+  import "DPI-C" function void bqt_model_write_end(input int addr);
   import "DPI-C" function void bqt_model_port_rate(input int port, input int mbps);
   import "DPI-C" function void bqt_model_latency_check(input int enable);
   import "DPI-C" function void bqt_model_mac_held(input int port, input int held);
@@ -28,12 +32,14 @@ package bqt_tb_pkg;
                                                  input bit [511:0] data, input longint keep,
                                                  input int last, input bit [81:0] tuser);
   import "DPI-C" function int bqt_model_tick(input longint cycle);
+  import "DPI-C" function int bqt_model_xoff_sample(input longint cycle, input bit [127:0] xoff);
   import "DPI-C" function int bqt_model_outstanding();
   import "DPI-C" function int bqt_model_errors();
   import "DPI-C" function string bqt_model_message();
   import "DPI-C" function longint bqt_model_stat(input int kind, input int index);
   import "DPI-C" function int bqt_model_xoff(input int pair);
   import "DPI-C" function int bqt_model_egress_port(input int queue_index);
+  import "DPI-C" function int bqt_model_port_frames(input int port);
   import "DPI-C" function void bqt_model_fluid_clear();
   import "DPI-C" function void bqt_model_fluid_backlog(input int queue_index, input real mean_frame);
   import "DPI-C" function void bqt_model_fluid_solve();
@@ -46,6 +52,7 @@ package bqt_tb_pkg;
   localparam int READ_EXACT  = 0;
   localparam int READ_ANY    = 1;
   localparam int READ_SLVERR = 2;
+  localparam int READ_RANGE  = 3;
 
   localparam int STAT_Q_ACCEPTED     = 0;
   localparam int STAT_Q_DROPPED      = 1;
@@ -65,6 +72,9 @@ package bqt_tb_pkg;
   localparam int STAT_PAIR_HEADROOM  = 15;
   localparam int STAT_LOSSLESS_DROPS = 16;
   localparam int STAT_EXPRESS_SLACK  = 17;
+  localparam int STAT_XOFF_CHECKED   = 18;
+  localparam int STAT_RANGE_READS    = 19;
+  localparam int STAT_XOFF_ASSERTED  = 20;
 
   // ==========================================================================
   // Register addresses
@@ -133,6 +143,7 @@ package bqt_tb_pkg;
     int              tag;
     bit [79:0]       timestamp;
     longint          sop_cycle;
+    longint          accept_cycle = -1;
 
     function int beats();
       int count = (length + 63) / 64;

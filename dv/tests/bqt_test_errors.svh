@@ -3,6 +3,35 @@
 // Malformed, oversize and misaddressed frames
 // ============================================================================
 
+// Unmapped addresses sit between the tables of every window
+task automatic check_register_map();
+  int unmapped[] = '{'h0_0010, 'h0_00FC, 'h0_0100, 'h0_0104, 'h0_0148, 'h0_0218, 'h0_021C,
+                     'h0_0400, 'h1_0020, 'h1_003C, 'h1_0080, 'h1_040C, 'h1_0434, 'h1_0800,
+                     'h2_8000, 'h3_0008, 'h3_0080, 'h3_0C00, 'h3_3000, 'h4_5100, 'h4_6008,
+                     'h4_600C, 'h4_7040, 'h4_8008, 'h4_D100, 'h4_E004, 'h4_E100, 'h5_0084,
+                     'h5_0100, 'h6_0000, 'h7_0000, 'hC_0000, 'hF_FFFC};
+  int mapped[]   = '{'h0_0108, 'h0_0144, 'h0_0214, 'h0_03F4, 'h1_02FC, 'h1_0300, 'h1_03F8,
+                     'h1_03FC, 'h1_07F0, 'h2_7FFC, 'h3_0BFC, 'h3_2FFC, 'h3_8000, 'h3_FFFC,
+                     'h4_50FC, 'h4_60F4, 'h4_703C, 'h4_D0F4, 'h4_E0F0, 'h5_003C, 'h5_007C,
+                     'h5_0080, 'hB_FFFC};
+  int read_only[] = '{'h0_0000, 'h0_000C, 'h0_0140, 'h1_0010, 'h1_010C, 'h1_0308, 'h3_0004,
+                      'h4_8000, 'h5_0040, 'h8_0010};
+  int data;
+
+  foreach (unmapped[i]) begin
+    reg_read(unmapped[i], data);
+    reg_write(unmapped[i], 'hFFFF_FFFF);
+  end
+  foreach (mapped[i]) reg_read(mapped[i], data);
+
+  // Writes to read-only registers are refused and change nothing
+  foreach (read_only[i]) reg_write(read_only[i], 'h5A5A_5A5A);
+  reg_write(ADM_PAIR_STATS + 8 * 5 + 4, 'h1234);
+  reg_read(ADM_PAIR_STATS + 8 * 5 + 4, data);
+  reg_read(REG_ID, data);
+  reg_read(REG_FREE_CELLS, data);
+endtask
+
 task automatic test_errors();
   bqt_frame f;
 
@@ -62,4 +91,5 @@ task automatic test_errors();
   drain_and_check();
   expect_drops(1);
   expect_drops(2);
+  check_register_map();
 endtask

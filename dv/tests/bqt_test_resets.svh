@@ -18,26 +18,47 @@ endtask
 
 task automatic test_resets();
   int speeds[4] = '{25000, 10000, 10000, 25000};
-  int rdata;
-  bit error;
-  bit timed_out;
+  int      rdata;
+  bit      error;
+  bit      timed_out;
+  int      flight_data;
+  bit      flight_error;
+  bit      flight_timed_out;
+  realtime flight_done;
 
   for (int p = 0; p < 4; p++) enable_port(p, speeds[p]);
+  reg_write(REG_SCRATCH, 'h1357_9BDF);
 
   fork
     reset_traffic(400);
     begin
-      // Core reset with a core access in flight
+      // Core reset with a core access in flight, and the APB registers used
+      // while the core is held in reset
       repeat (5000) @(posedge clk);
       ingress_hold = 1;
       fork
-        apb_access(1'b0, REG_FREE_CELLS, 0, rdata, error, timed_out);
+        begin
+          apb_access(1'b0, REG_FREE_CELLS, 0, flight_data, flight_error, flight_timed_out);
+          flight_done = apb_done_time;
+        end
         begin
           repeat (2) @(posedge pclk);
-          core_reset();
+          core_reset(600);
+        end
+        begin
+          @(negedge rst_n);
+          reg_read(REG_SCRATCH, rdata);
+          reg_read(REG_ID, rdata);
+          reg_read(REG_STATUS, rdata);
+          if (rdata[0] !== 1'b0) tb_error("STATUS.ready set while the core is in reset");
+          reg_write(REG_SCRATCH, 'h2468_ACE0);
+          reg_read(REG_SCRATCH, rdata);
+          apb_access(1'b0, DEQ_PORT_CTRL, 0, rdata, error, timed_out);
+          if (!error) tb_error("core access while the core is in reset completed without pslverr");
+          if (rst_n) tb_error("APB registers took longer than the core reset to answer");
         end
       join
-      if (apb_done_time > core_reset_time && !timed_out && !error) begin
+      if (flight_done > core_reset_time && !flight_timed_out && !flight_error) begin
         tb_error("core access in flight at the core reset completed without pslverr");
       end
 
