@@ -207,12 +207,13 @@ length is 64 x (cells - 1) plus that byte count.
 ----------------
 
 Each ingress port has a maximum frame length (PORT_MAX_LEN). Express queues
-use EXPRESS_MAX_LEN instead. Values of either above 9,216 act as 9,216. A frame with
-more than ceil(limit / 64) beats keeps only its first ceil(limit / 64) beats,
-and the beats after them are accepted and discarded, even when they hold no
-bytes. A limit of zero keeps one beat with no bytes. Its last cell holds limit - 64 x (cells - 1)
-bytes, and the frame is marked in error. A frame exactly at the limit is not in
-error.
+use EXPRESS_MAX_LEN instead. Values of either above 9,216 act as 9,216. A frame
+that is longer than its limit, or that has more than ceil(limit / 64) beats
+even when the extra beats hold no bytes, keeps only its first
+ceil(limit / 64) beats, and the beats after them are accepted and discarded.
+Its last cell holds limit - 64 x (cells - 1) bytes whatever the ``tkeep`` of
+that beat, and the frame is marked in error. A limit of zero keeps one beat
+with no bytes. A frame exactly at the limit is not in error.
 
 3.4 Flow control
 ----------------
@@ -343,7 +344,9 @@ ADM_LFSR (writing zero stores 1).
 
 Each pair has an XOFF state. XOFF is asserted when the pair's shared count
 reaches XOFF_THRESH or its headroom count is above zero. It is released when
-the shared count is at or below XON_THRESH and the headroom count is zero. The
+the shared count is at or below XON_THRESH and the headroom count is zero.
+XOFF_THRESH must be above XON_THRESH. The bits of a class that is not enabled
+stay low. The
 state drives ``pfc_xoff`` bit (in_port, prio of class c). The output changes
 within 10 cycles of the accepted beat or release that crosses the threshold.
 When both classes name one priority, class 0 admits the frames and the output
@@ -397,7 +400,8 @@ port's sticky bit in CREDIT_ERR.
 Every port is disabled after reset. Writing PORT_CTRL with enable set, when it
 was clear, loads the credit count with the limit. Returns on a disabled port
 are ignored, except while a frame started before the disable is still being
-read, so that the frame can finish. Software must flush the port's MAC transmit FIFO, including any
+read, so that the frame can finish. Disabling a port leaves its credit count
+as it is. Software must flush the port's MAC transmit FIFO, including any
 partial frame, before it enables the port. A disabled port starts no frame, and
 a frame already started finishes.
 
@@ -411,7 +415,9 @@ Otherwise the oldest scheduled frame waiting for the port whose priority is not
 paused at that moment (section 10) starts. Express frames of a port leave in
 arrival order.
 
-A sync frame therefore waits only for the frame already started on its port.
+An express frame can start from 24 cycles after its last beat is accepted. A
+frame that starts on the port before then counts as the frame in progress. A
+sync frame therefore waits only for the frame already started on its port.
 From the acceptance of its SOP beat to the presentation of its first egress
 beat, an express frame waits at most 120 cycles plus the time the port needs
 to send the frame in progress at its credit rate, when its cap allows it and

@@ -136,7 +136,7 @@
 #define BQT_ADM_PAIR_STATUS_XOFF_SHIFT     31u
 #define BQT_ADM_PAIR_STATUS_XOFF_MASK      0x80000000u
 
-#define BQT_ADM_XOFF_COUNT(i)              (BQT_WIN_ADM + 0x0300u + 16u * (i))
+#define BQT_ADM_XOFF_COUNT(i)              (BQT_WIN_ADM + 0x0300u + 8u * (i))
 #define BQT_ADM_HEADROOM_HWM(i)            (BQT_ADM_XOFF_COUNT(i) + 0x4u)
 
 #define BQT_ADM_WRED(prof)                 (BQT_WIN_ADM + 0x0400u + 64u * (prof))
