@@ -28,6 +28,16 @@ TOP_admission_1   := admission 1
 TOP_express_1     := express 1
 TOP_random_1      := random_traffic 1
 TOP_random_2      := random_traffic 2
+TOP_resets_1      := resets 1
+TOP_pause_queued_1 := pause_queued 1
+TOP_release_burst_1 := release_burst 1
+TOP_sync_credit_1 := sync_credit 1
+TOP_sync_jumbo_1  := sync_jumbo 1
+TOP_express_cap_1 := express_cap 1
+TOP_credits_1     := credits 1
+TOP_express_full_1 := express_full 1
+TOP_stats_1       := stats 1
+TOP_cut_rule_1    := cut_rule 1
 
 # Tests that fail today and are listed in the known issues
 KNOWN_FAIL        :=
