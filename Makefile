@@ -38,6 +38,8 @@ TOP_credits_1     := credits 1
 TOP_express_full_1 := express_full 1
 TOP_stats_1       := stats 1
 TOP_cut_rule_1    := cut_rule 1
+TOP_disable_1     := disable_mid_frame 1
+TOP_vmiss_1       := vmiss 1
 
 # Tests that fail today and are listed in the known issues
 KNOWN_FAIL        :=

@@ -866,6 +866,8 @@ module bqt_tb;
   `include "bqt_test_express_full.svh"
   `include "bqt_test_stats.svh"
   `include "bqt_test_cut_rule.svh"
+  `include "bqt_test_disable_mid_frame.svh"
+  `include "bqt_test_vmiss.svh"
 
   initial begin
     string path;
@@ -904,6 +906,8 @@ module bqt_tb;
       "express_full":   test_express_full();
       "stats":          test_stats();
       "cut_rule":       test_cut_rule();
+      "disable_mid_frame": test_disable_mid_frame();
+      "vmiss":          test_vmiss();
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
