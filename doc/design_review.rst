@@ -8,8 +8,10 @@ Bequia-TM Design Review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and recomputed its budgets. A
 second reading of the plan against the requirements added the cases of
-section 1.2. Each finding below names its fix and the test or run that covers
-it. A test marked "planned" is in the test plan but has not run yet.
+section 1.2, and a reading of the RTL against the specification added those
+of section 1.3. Each finding below names its fix and the test or run that
+covers it. A test marked "planned" is in the test plan but has not run yet.
+Test names are those of ``make test``.
 
 1.1 First review
 ----------------
@@ -62,14 +64,15 @@ The findings of the first review are listed in the following table.
      - High
      - Overlapping enqueue and pop give the result of issue order by
        forwarding in-flight writes.
-     - Queue manager unit test at every relative offset, formal proof of the
-       lists
+     - ``unit_qm``, ``unit_qm_full`` (every offset from 0 to 8 cycles) and
+       the list proofs of ``make formal``
    * - 6
      - A refresh and a charge read-modify-writing one bucket word at
        overlapping times lost one update, so a 5 Gb/s service ran 8% slow.
      - High
      - A charge in flight is merged into the refresh of its word or bypassed.
-     - Shaper unit test at every offset, shaping accuracy test
+     - ``unit_shp`` (same-word refresh and charge at all 64 offsets).
+       Planned: shaping accuracy at the top level
    * - 7
      - Two one-beat express frames one slot apart both saw the last free
        express entry, and pools could overshoot while cells waited in the skid
@@ -77,14 +80,14 @@ The findings of the first review are listed in the following table.
      - High
      - The express entry is reserved at the decision and pools are charged per
        accepted beat.
-     - Planned: back-to-back one-beat express frames, shared pool at its limit
+     - ``top_express_full_1``, ``top_admission_1``
    * - 8
      - A frame with a null last beat had one more beat than ceil(bytes / 64),
        so a cell leaked and a one-beat null frame hung its port.
      - High
      - A frame's cell count is its number of beats. The ``tkeep`` rules are
        stated and a breach sets the error flag.
-     - Planned: null last beat, one-beat null frame, partial middle beat
+     - ``top_errors_1``, with 16,384 free cells after the drain
    * - 9
      - Three reads of the per-queue count RAM per frame capped admission at
        120 Mpps.
@@ -105,7 +108,8 @@ The findings of the first review are listed in the following table.
      - Medium
      - The attribute word holds every field (25 bits with a 7-bit last-cell
        byte count).
-     - Planned: pool counters return to zero after every drain
+     - Every top-level test checks pools at zero and 16,384 free cells after
+       its drain
 
 1.2 Second reading
 ------------------
@@ -128,20 +132,20 @@ The cases of the second reading are listed in the following table.
      - High
      - One descriptor FIFO per port and priority with room tested per
        priority. The pause is applied again at frame start.
-     - Planned: pause on a port with every queue under it backlogged
+     - ``top_pause_queued_1``
    * - 13
      - The dequeue engine could finish two frames a slot while admission takes
        one release a slot.
      - High
      - The last cells of two frames are never read in consecutive cycles.
-     - Planned: all ports released at once with one-cell frames
+     - ``top_release_burst_1``
    * - 14
      - A sync frame could wait for a jumbo frame that had been chosen but had
        no credit to send its first beat.
      - Medium
      - A frame starts only when its first cell read is granted, and the
        express choice is made there.
-     - Planned: sync frame behind a credit-starved jumbo on a 1 Gb/s port
+     - ``top_sync_credit_1``
    * - 15
      - Committed traffic was charged to the DWRR deficit that shares the
        excess, so a node with CIR got no share of the excess.
@@ -161,4 +165,53 @@ The cases of the second reading are listed in the following table.
      - Medium
      - Ports are disabled after reset, enabling loads the limit, and the MAC
        FIFO is flushed before enabling.
-     - Planned: core reset in mid-traffic
+     - ``top_resets_1``, ``top_credits_1``
+
+1.3 RTL reading
+---------------
+
+The findings of a reading of the RTL against the specification are listed in
+the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 18
+     - An enqueue to a service whose decision was between Q and C2 set the
+       site bit from the service's conformance before its own charge, so the
+       site stayed eligible and the port's next decision missed at stage V.
+     - Medium
+     - Such an enqueue no longer sets the site. The commit rewrite and the
+       sweep cover it.
+     - ``top_vmiss_1`` (VMISS read 3 before the fix)
+   * - 19
+     - A port disabled in the middle of a frame ignored credit returns, so the
+       frame stopped with its cells held.
+     - Medium
+     - Returns still count while a started frame is being read.
+     - ``top_disable_1`` (the port hung before the fix)
+   * - 20
+     - The shaper's port stage chained the overhead lookup, the charge sums
+       and the bucket update in one cycle and missed the clock by 11 ps.
+     - Low
+     - Listed in the known issues.
+     - ``make synth``
+   * - 21
+     - A PRIO_MAP write while a queue has frames waiting in a paused FIFO can
+       reorder that queue.
+     - Low
+     - The specification asks software to change PRIO_MAP only for queues
+       without waiting frames.
+     - None
+   * - 22
+     - The express pool test and cut used a clamped limit and a one-cell
+       minimum that the specification did not state.
+     - Low
+     - The specification now states both.
+     - ``top_cut_rule_1``, ``top_express_full_1``
