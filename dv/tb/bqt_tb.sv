@@ -263,7 +263,7 @@ module bqt_tb;
   longint                            ingress_budget[PORTS];
 
   function automatic bit xoff_seen(int port, int prio);
-    bit [PORTS*NUM_PRIOS-1:0] level = xoff_history[12'(cycle - longint'(xoff_delay))];
+    bit [PORTS*NUM_PRIOS-1:0] level = xoff_history[12'(unsigned'(cycle - longint'(xoff_delay)))];
     return level[port*NUM_PRIOS+prio];
   endfunction
 
@@ -286,7 +286,7 @@ module bqt_tb;
   endfunction
 
   always @(posedge clk) begin
-    xoff_history[12'(cycle)] <= pfc_xoff;
+    xoff_history[12'(unsigned'(cycle))] <= pfc_xoff;
     for (int p = 0; p < PORTS; p++) begin
       if (ingress_mbps[p] != 0) begin
         ingress_budget[p] += longint'(ingress_mbps[p]);
@@ -868,6 +868,12 @@ module bqt_tb;
   `include "bqt_test_cut_rule.svh"
   `include "bqt_test_disable_mid_frame.svh"
   `include "bqt_test_vmiss.svh"
+  `include "bqt_test_line_rate.svh"
+  `include "bqt_test_shaping.svh"
+  `include "bqt_test_lossless.svh"
+  `include "bqt_test_pause.svh"
+  `include "bqt_test_reset_domains.svh"
+  `include "bqt_test_topology.svh"
 
   initial begin
     string path;
@@ -908,6 +914,12 @@ module bqt_tb;
       "cut_rule":       test_cut_rule();
       "disable_mid_frame": test_disable_mid_frame();
       "vmiss":          test_vmiss();
+      "line_rate":      test_line_rate();
+      "shaping":        test_shaping();
+      "lossless":       test_lossless();
+      "pause":          test_pause();
+      "reset_domains":  test_reset_domains();
+      "topology":       test_topology();
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
