@@ -40,9 +40,16 @@ TOP_stats_1       := stats 1
 TOP_cut_rule_1    := cut_rule 1
 TOP_disable_1     := disable_mid_frame 1
 TOP_vmiss_1       := vmiss 1
+TOP_line_rate_1   := line_rate 1 +LR_SIZES=64 +LR_MIXES=quad +LR_WINDOW=50000 +LR_SETTLE=10000
+TOP_line_rate_2   := line_rate 2 +LR_SIZES=65 +LR_MIXES=mix16 +LR_WINDOW=100000 +LR_SETTLE=15000
+TOP_shaping_1     := shaping 1 +SHAPE_SPAN=72000 +SHAPE_SETTLE=15000
+TOP_lossless_1    := lossless 1 +LOSSLESS_CYCLES=25000
+TOP_pause_1       := pause 1 +PAUSE_CYCLES=8000
+TOP_reset_domains_1 := reset_domains 1
+TOP_topology_1    := topology 1 +TOPOLOGY_CYCLES=6000
 
 # Tests that fail today and are listed in the known issues
-KNOWN_FAIL        :=
+KNOWN_FAIL        := top_line_rate_2 top_shaping_1
 
 UNIT_NAMES := $(patsubst UNIT_%,%,$(filter UNIT_%,$(.VARIABLES)))
 TOP_NAMES  := $(patsubst TOP_%,%,$(filter TOP_%,$(.VARIABLES)))
