@@ -527,7 +527,8 @@ port bucket.
 ------------
 
 With refresh period P, a backlogged node shaped at rate r sends within one
-maximum frame plus 2 x r x P bytes of its rate over any window. For a service
+maximum frame plus 2 x r x P bytes of its rate over any window. A maximum
+frame here is the largest PORT_MAX_LEN in use plus the port's OVERHEAD. For a service
 at 10 Gb/s that is one frame plus 444 bytes.
 
 7.4 Changes under traffic
@@ -949,7 +950,7 @@ reset and is cleared by an APB reset.
 
 After ``rst_n`` is released the core sweeps its RAM-held state (free lists,
 queue state, counts, averages, deficits, buckets, statistics) to its reset
-values, which takes about 8,200 cycles, and then sets STATUS.ready. Until then
+values, which takes at most 8,400 cycles, and then sets STATUS.ready. Until then
 ``s_axis_tready`` is low and every core access gets ``pslverr``. While
 ``rst_n`` is asserted ``m_axis_tvalid`` and every ``pfc_xoff`` bit are low.
 
@@ -961,7 +962,7 @@ port again. An APB access that is in flight when the core resets completes with
 ``pslverr``.
 
 A reset of the APB domain alone leaves the core, its configuration and its
-traffic untouched. A core access in flight when ``presetn`` is asserted is
+traffic untouched. ``pready`` is low while ``presetn`` is asserted. A core access in flight when ``presetn`` is asserted is
 either completed or dropped in the core, and never repeated. The first access
 after either reset completes normally. When an APB reset cut off an access, the
 first access after it may also wait for that access to finish in the core, so
