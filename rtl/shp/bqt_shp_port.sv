@@ -50,6 +50,7 @@ module bqt_shp_port
   localparam int unsigned SHIFT = 4;
   localparam int unsigned INC_HI_W = RATE_W + SHIFT - FRAC_W;
   localparam int unsigned SUM_W = INT_W + 4;
+  localparam int unsigned TAKEN_W = LEN_W + 2;
   localparam int unsigned CIR = 0;
   localparam int unsigned PIR = 1;
   localparam int unsigned XCAP = 2;
@@ -63,16 +64,57 @@ module bqt_shp_port
     return SUM_W'($signed(value));
   endfunction
 
-  function automatic sum_t amount(logic use_it, logic [LEN_W-1:0] length, logic [OVH_W-1:0] extra);
-    return use_it ? sum_t'({1'b0, length}) + sum_t'({1'b0, extra}) : '0;
+  typedef struct packed {
+    logic [LEN_W-1:0] length;
+    logic [OVH_W-1:0] extra;
+  } frame_t;
+
+  function automatic frame_t frame(logic use_it, logic [LEN_W-1:0] length, logic [OVH_W-1:0] extra);
+    frame_t result;
+    result.length = use_it ? length : '0;
+    result.extra  = use_it ? extra : '0;
+    return result;
   endfunction
 
-  // Subtract whole bytes, holding at the most negative level
-  function automatic logic [INT_W-1:0] charge_bucket(logic [INT_W-1:0] value, sum_t taken);
-    sum_t diff;
-    diff = widen(value) - taken;
-    if (diff < widen(INT_MIN)) return INT_MIN;
-    return diff[INT_W-1:0];
+  // Two frames of bytes always sum to less than 2^TAKEN_W, so only the low
+  // bits of a level pass through an adder. The borrow then picks the high
+  // bits or the high bits less one, which keeps the carry chain after a late
+  // charge short.
+  function automatic logic [TAKEN_W:0] take_low(logic [TAKEN_W-1:0] value, frame_t first,
+                                                frame_t second);
+    return {1'b0, value} - (TAKEN_W + 1)'(first.length) - (TAKEN_W + 1)'(first.extra) -
+        (TAKEN_W + 1)'(second.length) - (TAKEN_W + 1)'(second.extra);
+  endfunction
+
+  // Whether a value falls below zero once both frames are taken. It needs
+  // only the borrow of the low bits and tests on the high bits.
+  function automatic logic short_of(sum_t value, frame_t first, frame_t second);
+    logic [TAKEN_W:0] taken;
+    taken = (TAKEN_W + 1)'(first.length) + (TAKEN_W + 1)'(first.extra) +
+        (TAKEN_W + 1)'(second.length) + (TAKEN_W + 1)'(second.extra);
+    return value < 0 || value[SUM_W-1:TAKEN_W] == '0 && {1'b0, value[TAKEN_W-1:0]} < taken;
+  endfunction
+
+  function automatic sum_t take(sum_t value, frame_t first, frame_t second);
+    logic [TAKEN_W:0] low;
+    logic [SUM_W-TAKEN_W-1:0] high;
+    low  = take_low(value[TAKEN_W-1:0], first, second);
+    high = value[SUM_W-1:TAKEN_W];
+    if (low[TAKEN_W]) high = high - 1'b1;
+    return {high, low[TAKEN_W-1:0]};
+  endfunction
+
+  // Subtract whole bytes, holding at the most negative level. The level can
+  // only pass the floor where its high bits are those of INT_MIN.
+  function automatic logic [INT_W-1:0] charge_bucket(logic [INT_W-1:0] value, frame_t first,
+                                                     frame_t second);
+    logic [TAKEN_W:0] low;
+    logic [INT_W-TAKEN_W-1:0] high;
+    low  = take_low(value[TAKEN_W-1:0], first, second);
+    high = value[INT_W-1:TAKEN_W];
+    if (!low[TAKEN_W]) return {high, low[TAKEN_W-1:0]};
+    if (high == INT_MIN[INT_W-1:TAKEN_W]) return INT_MIN;
+    return {high - 1'b1, low[TAKEN_W-1:0]};
   endfunction
 
   logic [ PORTS-1:0][   KINDS-1:0][ INT_W-1:0] int_q;
@@ -86,10 +128,12 @@ module bqt_shp_port
   logic                                        a_valid;
   logic                                        b_valid;
   logic [PORT_W-1:0]                           b_port;
+  logic [ PORTS-1:0]                           b_select;
   logic [ KINDS-1:0][INC_HI_W-1:0]             b_inc_hi;
   logic [ KINDS-1:0]                           b_carry;
   logic [ KINDS-1:0][ BURST_W-1:0]             b_burst;
   logic [ KINDS-1:0]                           b_nonzero;
+  logic [ KINDS-1:0][   INT_W-1:0]             b_base;
   logic [ KINDS-1:0][INC_HI_W-1:0]             a_inc_hi;
   logic [ KINDS-1:0]                           a_carry;
   logic [ KINDS-1:0][  FRAC_W-1:0]             a_frac;
@@ -116,7 +160,10 @@ module bqt_shp_port
 
   always_ff @(posedge clk) begin
     if (a_valid) begin
-      b_port   <= refresh_port;
+      b_port <= refresh_port;
+      for (int port = 0; port < PORTS; port++) begin
+        b_select[port] <= int'(refresh_port) == port;
+      end
       b_inc_hi <= a_inc_hi;
       b_carry  <= a_carry;
       for (int kind = 0; kind < KINDS; kind++) begin
@@ -130,16 +177,14 @@ module bqt_shp_port
   // Stage B: whole-byte add merged with this cycle's charges
   // ==========================================================================
 
-  logic [OVH_W-1:0]            charge_overhead;
-  logic [OVH_W-1:0]            xcharge_overhead;
+  logic [OVH_W-1:0]            refresh_overhead;
   logic [KINDS-1:0]            charge_uses;
   logic [KINDS-1:0]            xcharge_uses;
+  logic                        refresh_charge;
+  logic                        refresh_xcharge;
   logic [KINDS-1:0][INT_W-1:0] refresh_level;
   logic [KINDS-1:0]            refresh_ok;
   logic [KINDS-1:0]            refresh_clear;
-
-  assign charge_overhead = overhead[charge_port];
-  assign xcharge_overhead = overhead[xcharge_port];
 
   assign charge_uses[CIR] = charge_valid && charge_cir;
   assign charge_uses[PIR] = charge_valid;
@@ -148,34 +193,58 @@ module bqt_shp_port
   assign xcharge_uses[PIR] = xcharge_valid;
   assign xcharge_uses[XCAP] = xcharge_valid;
 
+  // Charges of the refreshed port
+  assign refresh_charge = charge_valid && charge_port == b_port;
+  assign refresh_xcharge = xcharge_valid && xcharge_port == b_port;
+
+  // Only a charge of b_port is taken here, so its overhead is selected by the
+  // registered one-hot b_select and stays off the charge port's path.
+  always_comb begin
+    refresh_overhead = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      refresh_overhead |= b_select[port] ? overhead[port] : '0;
+    end
+  end
+
   always_comb begin
     for (int kind = 0; kind < KINDS; kind++) begin
       sum_t base;
-      sum_t taken;
       sum_t added;
-      logic [INT_W-1:0] sum;
-      sum_t excess;
-      sum_t below;
+      frame_t first;
+      frame_t second;
+      sum_t plain;
+      sum_t room;
+      sum_t floor_room;
+      logic [INT_W-1:0] remain;
+      logic excess;
+      logic below;
 
-      base = widen(int_q[b_port][kind]);
-      taken = amount(charge_uses[kind] && charge_port == b_port, charge_length, charge_overhead) +
-          amount(xcharge_uses[kind] && xcharge_port == b_port, xcharge_length, xcharge_overhead);
+      // Bounds from the bucket alone
+      base = widen(b_base[kind]);
       added = sum_t'({1'b0, b_inc_hi[kind]}) + sum_t'({1'b0, b_carry[kind]});
+      plain = base + added;
+      room = plain - sum_t'({1'b0, b_burst[kind]});
+      floor_room = base - widen(INT_MIN);
 
-      // Charges first, then the refresh, each with its own limit
-      sum = INT_W'(base + added - taken);
-      excess = base + added - taken - sum_t'({1'b0, b_burst[kind]});
-      below = base - taken - widen(INT_MIN);
+      first = frame(charge_uses[kind] && refresh_charge, charge_length, refresh_overhead);
+      second = frame(xcharge_uses[kind] && refresh_xcharge, xcharge_length, refresh_overhead);
 
-      refresh_clear[kind] = below >= 0 && excess >= 0;
-      if (below < 0) begin
+      // Charges first, then the refresh, each with its own limit. The three
+      // limits are compared with the charges side by side rather than on the
+      // final level, and the sign of the unclamped sum gives the new ok bit.
+      remain = INT_W'(take(plain, first, second));
+      excess = !short_of(room, first, second);
+      below = short_of(floor_room, first, second);
+
+      refresh_clear[kind] = !below && excess;
+      if (below) begin
         refresh_level[kind] = INT_MIN | INT_W'(added);
-      end else if (excess >= 0) begin
+      end else if (excess) begin
         refresh_level[kind] = INT_W'(b_burst[kind]);
       end else begin
-        refresh_level[kind] = sum;
+        refresh_level[kind] = remain;
       end
-      refresh_ok[kind] = b_nonzero[kind] && !refresh_level[kind][INT_W-1];
+      refresh_ok[kind] = b_nonzero[kind] && !short_of(plain, first, second);
     end
   end
 
@@ -183,24 +252,27 @@ module bqt_shp_port
   // Charges of ports without a refresh
   // ==========================================================================
 
-  logic [KINDS-1:0][INT_W-1:0] charge_level;
-  logic [KINDS-1:0][INT_W-1:0] xcharge_level;
-  logic                        same_port;
-
-  // A commit and an express start on one port are taken together
-  assign same_port = charge_valid && xcharge_valid && charge_port == xcharge_port;
+  // Every port takes its charges with its own adders, so no port select of
+  // the level or the overhead sits in front of the carry chain.
+  logic [PORTS-1:0][KINDS-1:0][INT_W-1:0] charged_level;
+  logic [PORTS-1:0][KINDS-1:0]            charged;
 
   always_comb begin
-    for (int kind = 0; kind < KINDS; kind++) begin
-      charge_level[kind] = charge_bucket(
-        int_q[charge_port][kind],
-        amount(
-          1'b1, charge_length, charge_overhead
-        ) + amount(
-          xcharge_uses[kind] && same_port, xcharge_length, xcharge_overhead)
-      );
-      xcharge_level[kind] =
-          charge_bucket(int_q[xcharge_port][kind], amount(1'b1, xcharge_length, xcharge_overhead));
+    for (int port = 0; port < PORTS; port++) begin
+      for (int kind = 0; kind < KINDS; kind++) begin
+        logic   charge_hit;
+        logic   xcharge_hit;
+        frame_t first;
+        frame_t second;
+
+        // A commit and an express start on one port are taken together
+        charge_hit = charge_uses[kind] && int'(charge_port) == port;
+        xcharge_hit = xcharge_uses[kind] && int'(xcharge_port) == port;
+        first = frame(charge_hit, charge_length, overhead[port]);
+        second = frame(xcharge_hit, xcharge_length, overhead[port]);
+        charged[port][kind] = charge_hit || xcharge_hit;
+        charged_level[port][kind] = charge_bucket(int_q[port][kind], first, second);
+      end
     end
   end
 
@@ -221,16 +293,45 @@ module bqt_shp_port
     end else begin
       for (int port = 0; port < PORTS; port++) begin
         for (int kind = 0; kind < KINDS; kind++) begin
-          if (b_valid && int'(b_port) == port) begin
+          if (b_valid && b_select[port]) begin
             int_q[port][kind] <= refresh_level[kind];
             ok_q[port][kind]  <= refresh_ok[kind];
-          end else if (charge_uses[kind] && int'(charge_port) == port) begin
-            int_q[port][kind] <= charge_level[kind];
-            ok_q[port][kind]  <= ok_q[port][kind] && !charge_level[kind][INT_W-1];
-          end else if (xcharge_uses[kind] && int'(xcharge_port) == port) begin
-            int_q[port][kind] <= xcharge_level[kind];
-            ok_q[port][kind]  <= ok_q[port][kind] && !xcharge_level[kind][INT_W-1];
+          end else if (charged[port][kind]) begin
+            int_q[port][kind] <= charged_level[port][kind];
+            ok_q[port][kind]  <= ok_q[port][kind] && !charged_level[port][kind][INT_W-1];
           end
+        end
+      end
+    end
+  end
+
+  // Stage B reads the refreshed bucket from b_base rather than from int_q, to
+  // keep the port select off its adders. b_base is loaded with the value that
+  // the update above writes, so a charge in this cycle is not lost. a_base
+  // selects its port from registers ahead of the adders, where the late
+  // charge meets no port select.
+  logic [KINDS-1:0][INT_W-1:0] a_base;
+
+  always_comb begin
+    for (int kind = 0; kind < KINDS; kind++) begin
+      frame_t first;
+      frame_t second;
+
+      first = frame(charge_uses[kind] && charge_port == refresh_port, charge_length,
+                    overhead[refresh_port]);
+      second = frame(xcharge_uses[kind] && xcharge_port == refresh_port, xcharge_length,
+                     overhead[refresh_port]);
+      a_base[kind] = charge_bucket(int_q[refresh_port][kind], first, second);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_valid) begin
+      for (int kind = 0; kind < KINDS; kind++) begin
+        if (b_valid && b_port == refresh_port) begin
+          b_base[kind] <= refresh_level[kind];
+        end else begin
+          b_base[kind] <= a_base[kind];
         end
       end
     end
@@ -244,7 +345,7 @@ module bqt_shp_port
         for (int kind = 0; kind < KINDS; kind++) begin
           if (a_valid && int'(refresh_port) == port) begin
             frac_q[port][kind] <= a_frac[kind];
-          end else if (b_valid && int'(b_port) == port && refresh_clear[kind]) begin
+          end else if (b_valid && b_select[port] && refresh_clear[kind]) begin
             frac_q[port][kind] <= '0;
           end
         end
