@@ -185,11 +185,36 @@ module bqt_adm_csr
   // Read data
   // ==========================================================================
 
+  // The decode is registered before the read mux, which keeps the address
+  // decode and the wide select out of one cycle. Reads have no rate target.
+  logic                     start;
+  select_e                  sel_q;
+  logic    [PORT_SEL_W-1:0] port_sel_q;
+  logic    [    PAIR_W-1:0] pair_sel_q;
+  logic    [ PROFILE_W-1:0] profile_sel_q;
+  logic    [           1:0] color_sel_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_q         <= SEL_NONE;
+      port_sel_q    <= '0;
+      pair_sel_q    <= '0;
+      profile_sel_q <= '0;
+      color_sel_q   <= '0;
+    end else if (start) begin
+      sel_q         <= sel;
+      port_sel_q    <= port_sel;
+      pair_sel_q    <= pair_sel;
+      profile_sel_q <= profile_sel;
+      color_sel_q   <= color_sel;
+    end
+  end
+
   logic [CSR_DATA_W-1:0] read_data;
 
   always_comb begin
     read_data = '0;
-    case (sel)
+    case (sel_q)
       SEL_LOSSLESS:      read_data = 32'(lossless_cfg);
       SEL_SHARED_LIMIT:  read_data = 32'(shared_limit);
       SEL_EXPRESS_LIMIT: read_data = 32'(express_limit);
@@ -200,13 +225,13 @@ module bqt_adm_csr
       SEL_LFSR:          read_data = lfsr_value;
       SEL_PORT_MAX: begin
         for (int p = 0; p < CFG.ports; p++) begin
-          if (port_sel == PORT_SEL_W'(p)) read_data = 32'(port_max_len[p]);
+          if (port_sel_q == PORT_SEL_W'(p)) read_data = 32'(port_max_len[p]);
         end
       end
       SEL_XOFF, SEL_XON, SEL_HEADROOM, SEL_PAIR_STATUS, SEL_XOFF_COUNT, SEL_HWM: begin
         for (int i = 0; i < PAIRS; i++) begin
-          if (pair_sel == PAIR_W'(i)) begin
-            case (sel)
+          if (pair_sel_q == PAIR_W'(i)) begin
+            case (sel_q)
               SEL_XOFF:        read_data = 32'(xoff_thresh[i]);
               SEL_XON:         read_data = 32'(xon_thresh[i]);
               SEL_HEADROOM:    read_data = 32'(headroom_limit[i]);
@@ -219,11 +244,11 @@ module bqt_adm_csr
       end
       SEL_WRED_MIN, SEL_WRED_MAX, SEL_WRED_SLOPE, SEL_WRED_WEIGHT: begin
         for (int f = 0; f < PROFILES; f++) begin
-          if (profile_sel == PROFILE_W'(f)) begin
-            if (sel == SEL_WRED_WEIGHT) read_data = 32'(wred_weight[f]);
+          if (profile_sel_q == PROFILE_W'(f)) begin
+            if (sel_q == SEL_WRED_WEIGHT) read_data = 32'(wred_weight[f]);
             for (int k = 0; k < WRED_COLORS; k++) begin
-              if (color_sel == 2'(k)) begin
-                case (sel)
+              if (color_sel_q == 2'(k)) begin
+                case (sel_q)
                   SEL_WRED_MIN:   read_data = 32'(wred_min[f][k]);
                   SEL_WRED_MAX:   read_data = 32'(wred_max[f][k]);
                   SEL_WRED_SLOPE: read_data = wred_slope[f][k];
@@ -242,8 +267,9 @@ module bqt_adm_csr
   // Access sequence
   // ==========================================================================
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ACCESS_IDLE,
+    ACCESS_DECODE,
     ACCESS_SLOT,
     ACCESS_READ,
     ACCESS_DONE
@@ -252,7 +278,6 @@ module bqt_adm_csr
   access_e                  state_q;
   logic                     error_q;
   logic    [CSR_DATA_W-1:0] rdata_q;
-  logic                     start;
   logic                     refuse;
   logic                     flop_write;
 
@@ -275,9 +300,13 @@ module bqt_adm_csr
         ACCESS_IDLE: begin
           if (csr_req.valid) begin
             error_q <= refuse;
-            rdata_q <= (refuse || csr_req.write) ? '0 : read_data;
-            state_q <= (!refuse && (sel == SEL_QCFG)) ? ACCESS_SLOT : ACCESS_DONE;
+            rdata_q <= '0;
+            state_q <= (!refuse && (sel == SEL_QCFG)) ? ACCESS_SLOT : ACCESS_DECODE;
           end
+        end
+        ACCESS_DECODE: begin
+          rdata_q <= (error_q || csr_req.write) ? '0 : read_data;
+          state_q <= ACCESS_DONE;
         end
         ACCESS_SLOT: begin
           if (qcfg_slot) state_q <= csr_req.write ? ACCESS_DONE : ACCESS_READ;
