@@ -37,6 +37,7 @@ task automatic test_stats();
   int reads           = 0;
   int data;
   bit feeding         = 1;
+  bit holding         = 0;
   bit reading         = 1;
 
   for (int p = 0; p < 4; p++) begin
@@ -70,7 +71,7 @@ task automatic test_stats();
   fork
     // Unpaced ingress well above the 100 Gb/s of egress
     while (feeding) begin
-      if (upstream_frames() < 24) begin
+      if (!holding && upstream_frames() < 24) begin
         int       roll = $urandom_range(99);
         int       size = sizes[$urandom_range(3)];
         bqt_frame f    = size == 0 ? new_frame(KIND_UDP, 0) : frame_of_size(size);
@@ -106,10 +107,18 @@ task automatic test_stats();
 
     // A short phase with the express pool nearly full
     begin
+      // The model takes a write when its access ends, while a decision may
+      // see it earlier, so ingress is idle around each limit change.
       repeat (PHASE) @(posedge clk);
+      holding = 1;
+      wait_ingress_empty();
       reg_write(ADM_EXPRESS_LIM, 40);
+      holding = 0;
       repeat (PHASE / 3) @(posedge clk);
+      holding = 1;
+      wait_ingress_empty();
       reg_write(ADM_EXPRESS_LIM, 2048);
+      holding = 0;
       repeat (PHASE / 3) @(posedge clk);
       feeding = 0;
       wait_ingress_empty();
