@@ -18,8 +18,8 @@ TABLE_COLUMNS = ["id", "unit", "file", "line", "class", "operator", "test", "old
 # Operators
 # ============================================================================
 
-# The order is fixed. A line's fault is a seeded choice among the operators
-# that apply to it, so adding an operator at the end leaves earlier draws alone.
+# The order must not change, because a line's fault is a seeded choice by
+# position among the operators that apply to it.
 OPERATORS = [
     "eq_to_ne",
     "ne_to_eq",

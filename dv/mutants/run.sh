@@ -1,0 +1,47 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh
+# Builds and runs one test in a copy of the design
+# ============================================================================
+
+set -u
+dir=$1
+limit=$2
+pass_word=$3
+build_command=$4
+test_command=$5
+equivalence=${6:-}
+
+cd "$dir" || exit 1
+[ -f result ] && exit 0
+start=$(date +%s)
+
+# Build check
+if ! eval "$build_command" > build.log 2>&1; then
+  echo "build-error $(($(date +%s) - start))" > result
+  exit 0
+fi
+
+# Test run
+# The log is cut at 20 MB, because a mutant can print an error every cycle.
+set -o pipefail
+timeout --kill-after=10 "$limit" bash -c "$test_command" 2>&1 | head -c 20000000 > test.log
+status=$?
+seconds=$(($(date +%s) - start))
+
+if [ $status -eq 124 ] || [ $status -eq 137 ]; then
+  state=timeout
+elif [ $status -eq 0 ] && { [ -z "$pass_word" ] || grep -q "$pass_word" test.log; }; then
+  state=pass
+else
+  state=fail
+fi
+
+# Equivalence proof of a survivor
+if [ $state = pass ] && [ -n "$equivalence" ]; then
+  if eqy -f -d eqy "$equivalence" > eqy.log 2>&1; then
+    state=equivalent
+  fi
+  seconds=$(($(date +%s) - start))
+fi
+echo "$state $seconds" > result

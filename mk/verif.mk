@@ -1,0 +1,171 @@
+# ============================================================================
+# verif.mk
+# Mutant, coverage and formal proof targets
+# ============================================================================
+
+.PHONY: mutants coverage coverage-build formal
+
+# Command of a Makefile test by name (top_smoke_1, unit_qm), $(2) extra arguments
+top_args     = $(TOP_$(1:top_%=%))
+unit_args    = $(UNIT_$(1:unit_%=%))
+test_command = $(if $(filter top_%,$(1)),$(call sim_top,$(word 1,$(call top_args,$(1))),$(word 2,$(call top_args,$(1))),$(wordlist 3,9,$(call top_args,$(1))) $(2)),$(call sim_unit,$(word 1,$(call unit_args,$(1))),$(word 2,$(call unit_args,$(1))),$(word 3,$(call unit_args,$(1))),$(wordlist 4,9,$(call unit_args,$(1))) $(2)))
+
+# Top-level tests pass only with the testbench's closing word in the log
+pass_word    = $(if $(filter top_%,$(1)),PASSED)
+
+# ============================================================================
+# Mutants
+# ============================================================================
+
+MUTANT_TABLE   := dv/mutants/mutants.tsv
+MUTANT_DIR     := $(BUILD)/mutants
+MUTANT_TIMEOUT ?= 600
+MUTANT_JOBS    ?= $(shell nproc)
+
+MUTANT_ROWS    := $(shell awk -F'\t' '/^m[0-9]/ { print $$1 "=" $$7 }' $(MUTANT_TABLE))
+MUTANT_IDS     := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst =, ,$(row))))
+$(foreach row,$(MUTANT_ROWS),$(eval MUTANT_TEST_$(firstword $(subst =, ,$(row))) := $(lastword $(subst =, ,$(row)))))
+MUTANT_TESTS   := $(sort $(foreach id,$(MUTANT_IDS),$(MUTANT_TEST_$(id))))
+MUTANT_RESULTS := $(MUTANT_TESTS:%=$(MUTANT_DIR)/base_%/result) $(MUTANT_IDS:%=$(MUTANT_DIR)/%/result)
+
+# A baseline runs every test in a clean copy, so a test that already fails kills nothing
+mutant_test    = $(if $(filter base_%,$(1)),$(1:base_%=%),$(MUTANT_TEST_$(1)))
+
+mutants:
+	@rm -f $(MUTANT_RESULTS)
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(MUTANT_JOBS) $(MUTANT_RESULTS) || true
+	@$(PYTHON) dv/mutants/summary.py --table $(MUTANT_TABLE) --dir $(MUTANT_DIR)
+
+# The test ends at its tenth error, which only shortens a failing run. A
+# survivor with a proof in dv/mutants/equiv/ is then checked with eqy.
+$(MUTANT_DIR)/%/result:
+	@$(PYTHON) dv/mutants/plant.py --table $(MUTANT_TABLE) --dir $(@D) $(if $(filter base_%,$*),,--id $*) > /dev/null; \
+	 dv/mutants/run.sh $(@D) $(MUTANT_TIMEOUT) '$(call pass_word,$(call mutant_test,$*))' \
+	   '$(call test_command,$(call mutant_test,$*),$(SIM_NO_RUN))' \
+	   '$(call test_command,$(call mutant_test,$*),$(SIM_FAIL_FAST))' \
+	   '$(wildcard $(CURDIR)/dv/mutants/equiv/$*.eqy)'; \
+	 echo "$* $(call mutant_test,$*): $$(cat $@)"
+
+# ============================================================================
+# Coverage
+# ============================================================================
+
+COV_DIR       := $(BUILD)/verif/coverage
+COV_GOAL      := 90
+COV_JOBS      ?= $(shell nproc)
+COV_UNITS     := adm calloc cbuf common deq qm regs sched shp top
+COV_VERILATOR := verilator --binary --timing --assert -Wno-fatal --timescale 1ps/1ps \
+                 --coverage-line --coverage-user -j $(COV_JOBS)
+COV_RUN_ARGS  := +verilator+rand+reset+2
+COV_TOP_BIN   := $(COV_DIR)/top/Vbqt_tb
+COV_RESULTS   := $(TOP_NAMES:%=$(COV_DIR)/top_%.dat) $(UNIT_NAMES:%=$(COV_DIR)/unit_%.dat)
+
+coverage:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(COV_JOBS) coverage-build
+	@rm -f $(COV_RESULTS) $(COV_DIR)/*.result
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(COV_JOBS) $(COV_RESULTS) || true
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-report
+
+coverage-build: $(COV_TOP_BIN) $(UNIT_NAMES:%=$(COV_DIR)/unit_%/Vtb)
+
+# Builds
+COV_SOURCES   := $(wildcard rtl/*/*.sv rtl/*.f dv/macros/*.v dv/tb/*.sv dv/tests/*.svh dv/model/*)
+COV_EXCLUDE   := $(COV_DIR)/exclude.vlt
+
+# Exclusions
+# Functions that return int or longint are constant functions, run only at
+# elaboration to size the design and pick RAM macros. Verilator still gives
+# them coverage points for every parameter set, none of which can be hit.
+$(COV_EXCLUDE): $(wildcard rtl/*/*.sv)
+	@mkdir -p $(@D)
+	@echo '`verilator_config' > $@
+	@awk 'FNR == 1 { inside = 0 } \
+	  /^[[:space:]]*function[[:space:]]+(automatic[[:space:]]+)?(int|integer|longint)([[:space:]]|$$)/ { start = FNR; inside = 1 } \
+	  inside && /^[[:space:]]*endfunction/ { printf "coverage_off -file \"*%s\" -lines %d-%d\n", FILENAME, start, FNR; inside = 0 }' \
+	  $^ >> $@
+
+$(COV_TOP_BIN): $(COV_SOURCES) $(COV_EXCLUDE)
+	@mkdir -p $(@D)
+	$(COV_VERILATOR) --top-module bqt_tb -Mdir $(@D) -o $(@F) $(COV_EXCLUDE) \
+	  -F rtl/bqt_top.f -F dv/macros/macros.f -F dv/tb/bqt_tb.f $(MODEL_C) rtl/bqt_lint.vlt \
+	  > $(@D)/build.log 2>&1 || (tail -20 $(@D)/build.log; false)
+
+$(COV_DIR)/unit_%/Vtb: $(COV_SOURCES) $(COV_EXCLUDE) $(wildcard dv/unit/*/*)
+	@mkdir -p $(@D)
+	$(COV_VERILATOR) --top-module $(word 2,$(UNIT_$*)) -Mdir $(@D) -o $(@F) $(COV_EXCLUDE) \
+	  -f $(word 1,$(UNIT_$*)) $(wordlist 4,9,$(UNIT_$*)) rtl/bqt_lint.vlt \
+	  > $(@D)/build.log 2>&1 || (tail -20 $(@D)/build.log; false)
+
+# Runs, with the seeds of the tests
+$(COV_DIR)/top_%.dat: $(COV_TOP_BIN)
+	@if $(COV_TOP_BIN) +TEST=$(word 1,$(TOP_$*)) +verilator+seed+$(word 2,$(TOP_$*)) $(COV_RUN_ARGS) \
+	    +verilator+coverage+file+$@ $(wordlist 3,9,$(TOP_$*)) > $(COV_DIR)/top_$*.log 2>&1 \
+	    && grep -q PASSED $(COV_DIR)/top_$*.log; then echo pass; else echo fail; fi > $(COV_DIR)/top_$*.result
+	@echo "top_$*: $$(cat $(COV_DIR)/top_$*.result)"
+
+$(COV_DIR)/unit_%.dat: $(COV_DIR)/unit_%/Vtb
+	@if $< +verilator+seed+$(word 3,$(UNIT_$*)) $(COV_RUN_ARGS) +verilator+coverage+file+$@ \
+	    > $(COV_DIR)/unit_$*.log 2>&1; then echo pass; else echo fail; fi > $(COV_DIR)/unit_$*.result
+	@echo "unit_$*: $$(cat $(COV_DIR)/unit_$*.result)"
+
+# Merge and report on rtl/ only
+coverage-report:
+	@command -v lcov > /dev/null || { echo "coverage: lcov is not installed"; exit 1; }
+	@verilator_coverage --write $(COV_DIR)/merged.dat $(wildcard $(COV_RESULTS))
+	@verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat
+	@rm -rf $(COV_DIR)/annotate
+	@verilator_coverage --annotate $(COV_DIR)/annotate --annotate-all $(COV_DIR)/merged.dat > /dev/null
+	@printf '%-8s %22s %22s\n' unit lines branches
+	@for unit in $(COV_UNITS) all; do \
+	   pattern="*rtl/$$unit/*"; [ $$unit = all ] && pattern="*rtl/*"; \
+	   lcov --quiet --ignore-errors unused,empty --branch-coverage --extract $(COV_DIR)/merged.info "$$pattern" \
+	     -o $(COV_DIR)/$$unit.info > /dev/null 2>&1; \
+	   lcov --summary $(COV_DIR)/$$unit.info --branch-coverage 2>/dev/null | awk -v unit=$$unit ' \
+	     /lines\.+:/    { lines = $$2 " " $$3 " " $$4 " " $$5 } \
+	     /branches\.+:/ { branches = $$2 " " $$3 " " $$4 " " $$5 } \
+	     END { printf "%-8s %22s %22s\n", unit, lines, branches }'; \
+	 done
+	@fails=$$(grep -l fail $(COV_DIR)/*.result 2>/dev/null | wc -l); \
+	 total=$$(lcov --summary $(COV_DIR)/all.info --branch-coverage 2>/dev/null \
+	   | awk '/(lines|branches)\.+:/ { sub("%", "", $$2); print $$2 }'); \
+	 echo "coverage: $$(echo $$total | awk '{ printf "%s%% of lines and %s%% of branches", $$1, $$2 }') in rtl/," \
+	   "goal $(COV_GOAL)%, $$fails failed runs"; \
+	 for value in $$total; do awk -v v=$$value -v g=$(COV_GOAL) 'BEGIN { exit !(v < g) }' && exit 1; done; \
+	 test $$fails -eq 0
+
+# ============================================================================
+# Formal proofs
+# ============================================================================
+
+FORMAL_DIR     := $(BUILD)/verif/formal
+FORMAL_FILES   := $(wildcard formal/*/*.sby)
+FORMAL_JOBS    ?= $(shell nproc)
+FORMAL_TIMEOUT ?= 1800
+
+# One result per task, named <sby file>@<task>
+formal:
+	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(FORMAL_JOBS) \
+	   $$(for file in $(FORMAL_FILES); do for task in $$(sby --dumptasks $$file); do \
+	        echo $(FORMAL_DIR)/$$(basename $$file .sby)@$$task.result; done; done) || true
+	@printf '%-24s %-6s %-10s %-8s %s\n' proof mode bound status seconds
+	@cat $(FORMAL_DIR)/*.result
+	@bad=$$(awk '$$4 != "PASS"' $(FORMAL_DIR)/*.result | wc -l); \
+	 echo "formal: $$(cat $(FORMAL_DIR)/*.result | wc -l) tasks, $$bad not passed"; \
+	 test $$bad -eq 0
+
+# The proofs name their files from their own folder. An undecided, errored or
+# timed-out task fails like a failed one.
+$(FORMAL_DIR)/%.result:
+	@name=$(word 1,$(subst @, ,$*)); task=$(word 2,$(subst @, ,$*)); \
+	 file=$(wildcard formal/*/$(word 1,$(subst @, ,$*)).sby); \
+	 bound=$$(sby --dumpcfg $$file $$task | awk '$$1 == "mode" { mode = $$2 } $$1 == "depth" { depth = $$2 } \
+	   END { print mode, (mode == "prove" ? "unbounded" : "depth-" (depth == "" ? 20 : depth)) }'); \
+	 start=$$(date +%s); \
+	 (cd $$(dirname $$file) && timeout $(FORMAL_TIMEOUT) sby -f --prefix $(CURDIR)/$(FORMAL_DIR)/$$name \
+	   $$(basename $$file) $$task) > $(FORMAL_DIR)/$*.log 2>&1; \
+	 status=$$?; \
+	 verdict=$$(awk '{ print $$1; exit }' $(FORMAL_DIR)/$${name}_$$task/status 2>/dev/null); \
+	 [ $$status -eq 124 ] && verdict=TIMEOUT; \
+	 [ $$status -ne 0 ] && [ "$$verdict" = PASS ] && verdict=ERROR; \
+	 printf '%-24s %-6s %-10s %-8s %s\n' $$name:$$task $$bound $${verdict:-ERROR} $$(($$(date +%s) - start)) > $@
