@@ -11,6 +11,7 @@ PYTHON     ?= python3
 
 include tools/flow.mk
 include tools/synth.mk
+include mk/verif.mk
 
 # Unit tests: name, file list, top module, seed and parameters
 UNIT_calloc       := dv/unit/calloc/files.f tb 1
@@ -48,14 +49,22 @@ TOP_pause_1       := pause 1 +PAUSE_CYCLES=8000
 TOP_reset_domains_1 := reset_domains 1
 TOP_topology_1    := topology 1 +TOPOLOGY_CYCLES=6000
 
+# Full-length runs outside CI: name, test, seed and plusargs
+LONG_line_rate    := line_rate 1
+LONG_shaping      := shaping 1
+LONG_lossless     := lossless 1
+LONG_pause        := pause 1
+LONG_topology     := topology 1
+
 # Tests that fail today and are listed in the known issues
 KNOWN_FAIL        := top_line_rate_2 top_shaping_1
 
 UNIT_NAMES := $(patsubst UNIT_%,%,$(filter UNIT_%,$(.VARIABLES)))
+LONG_NAMES := $(patsubst LONG_%,%,$(filter LONG_%,$(.VARIABLES)))
 TOP_NAMES  := $(patsubst TOP_%,%,$(filter TOP_%,$(.VARIABLES)))
 RESULTS    := $(UNIT_NAMES:%=$(LOG)/unit_%.result) $(TOP_NAMES:%=$(LOG)/top_%.result)
 
-.PHONY: all ci lint lint-verilator lint-slang frames-check test elab clean
+.PHONY: all ci lint lint-verilator lint-slang frames-check test long elab clean
 
 all: lint elab frames-check test
 
@@ -114,6 +123,16 @@ frames-check:
 	@mkdir -p $(BUILD)
 	$(PYTHON) dv/tests/cases/gen_frames.py --seed 2026 --out $(BUILD)/frames.hex
 	cmp $(BUILD)/frames.hex dv/tests/cases/frames.hex
+
+long:
+	@mkdir -p $(LOG)
+	@$(MAKE) --no-print-directory -k $(LONG_NAMES:%=$(LOG)/long_%.result) || true
+	@for name in $(LONG_NAMES); do echo "long_$$name: $$(cat $(LOG)/long_$$name.result)"; done
+
+$(LOG)/long_%.result:
+	@mkdir -p $(LOG)
+	@if $(call sim_top,$(word 1,$(LONG_$*)),$(word 2,$(LONG_$*)),$(wordlist 3,9,$(LONG_$*))) \
+	    > $(LOG)/long_$*.log 2>&1 && grep -q "PASSED" $(LOG)/long_$*.log; then echo pass; else echo fail; fi > $@
 
 # ============================================================================
 # Structural check
