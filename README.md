@@ -66,11 +66,38 @@ versions in `tools/README.rst`.
 
 ## Results
 
-The figures below were measured by the make target named with them.
+The figures below were measured by the make target named with them. `make
+long` runs the full-length tests, which `make test` runs in shortened form.
+Timing is the synthesis estimate at the slow corner, before any layout.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Top-level tests | pass | see `make test` | `test` |
+| Four 25 Gb/s ports, 64 and 65-byte frames, 200,000-cycle window | every port within 0.5% | within 0.003%, 148.810 Mpps at 64 bytes, 147.06 Mpps at 65 bytes | `long` (`line_rate`) |
+| 16 ports of 1, 10 and 25 Gb/s, 64, 1,518 and mixed sizes | every port within 0.5% | within 0.1%, 148.81 Mpps at 64 bytes, with 11 of 1,024 services unserved in the window (known issue) | `long` (`line_rate`) |
+| 16 ports of 1, 10 and 25 Gb/s, 65-byte frames | every port within 0.5% | 25 Gb/s ports at 92% (known issue) | `test` (`top_line_rate_2`) |
+| Lossless incast at 25, 10 and 1 Gb/s with a 4 us response | no lossless drop | no lossless drop, headroom high-water at most 304 of 442 cells from a 25 Gb/s port | `test` (`top_lossless_1`) |
+| Shaped ports and sites over every 100 us window | within 1% or one frame | within one frame (1,400 bytes worst) | `long` (`shaping`) |
+| DWRR shares against the fluid model | within 2% | sites within 0.15%, queue quanta not followed (known issue) | `long` (`shaping`) |
+| Sync frame wait beyond the frame in progress | at most 120 cycles | at most 26 cycles | `test` (`top_express_1`) |
+| Sync behind a credit-starved jumbo at 1 Gb/s | one frame plus 120 cycles | 182 cycles, against 26,720 | `test` (`top_sync_credit_1`) |
+| Express cap at 1 and 2.5 Gb/s | the cap | 1.004 and 2.488 Gb/s | `test` (`top_express_cap_1`) |
+| Whole design | | 466,193 cells, 730 macros, 0.61 mm2 | `synth` |
+| Setup at 2.777 ns, layout estimate with clock tree | 0 ps or more | +11 ps | `synth` |
+
+Cells, macros and worst slack per unit from the same `make synth` run, with
+ideal clocks and wires by fan-out. Synthesis trades spare time for area, so
+these slacks move by up to about 250 ps from one run to the next.
+
+| Unit | Cells | Macros | Area (um2, with macros) | Worst slack (ps) |
+|---|---|---|---|---|
+| bqt_adm | 50,295 | 38 | 40,530 | -103 |
+| bqt_calloc | 5,246 | 24 | 7,396 | +378 |
+| bqt_cbuf | 18,456 | 128 | 355,009 | +1,678 |
+| bqt_qm | 41,348 | 124 | 89,736 | +858 |
+| bqt_sched | 136,713 | 44 | 28,737 | +125 |
+| bqt_shp | 125,009 | 222 | 36,278 | -249 |
+| bqt_deq | 71,492 | 6 | 12,202 | +765 |
+| bqt_regs | 17,262 | 144 | 42,379 | -29 |
 
 ## Known issues
 
