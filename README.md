@@ -46,7 +46,15 @@ make lint         # Verilator -Wall and slang on the top level
 make elab         # synthesis reads the design: no latch, loop or bad driver
 make test         # unit and top-level tests in the simulator
 make ci           # all of the above, as CI runs them (.ci/run)
+make long         # full-length rate, shaping, lossless, pause and topology runs
+make formal       # proofs of the allocator and the queue lists
+make mutants      # the planted faults of dv/mutants/mutants.tsv
+make coverage     # line and branch coverage with Verilator
+make synth        # full-size synthesis at the slow corner
 ```
+
+`make test` counts the tests listed as known failures apart and does not fail
+on them.
 
 `.ci/run` installs the Python packages the tests use and runs `make ci`. The
 commands of the simulator and the synthesis tool are in `tools/`, with their
