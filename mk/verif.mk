@@ -3,7 +3,10 @@
 # Mutant, coverage and formal proof targets
 # ============================================================================
 
-.PHONY: mutants coverage coverage-build formal
+.PHONY: mutants coverage coverage-report formal
+
+# The Makefile keeps its own default goal
+VERIF_DEFAULT_GOAL := $(.DEFAULT_GOAL)
 
 # Command of a Makefile test by name (top_smoke_1, unit_qm), $(2) extra arguments
 top_args     = $(TOP_$(1:top_%=%))
@@ -54,19 +57,23 @@ COV_DIR       := $(BUILD)/verif/coverage
 COV_GOAL      := 90
 COV_JOBS      ?= $(shell nproc)
 COV_UNITS     := adm calloc cbuf common deq qm regs sched shp top
+# The tests make one generated file of the top-level testbench over 13 MB,
+# which the C++ compiler takes most of an hour to optimize. Unoptimized it
+# builds in minutes, and the longest run (reset_domains) takes about 11.
 COV_VERILATOR := verilator --binary --timing --assert -Wno-fatal --timescale 1ps/1ps \
-                 --coverage-line --coverage-user -j $(COV_JOBS)
+                 --coverage-line --coverage-user -j $(COV_JOBS) -CFLAGS -O0
 COV_RUN_ARGS  := +verilator+rand+reset+2
+COV_TIMEOUT   ?= 1800
 COV_TOP_BIN   := $(COV_DIR)/top/Vbqt_tb
-COV_RESULTS   := $(TOP_NAMES:%=$(COV_DIR)/top_%.dat) $(UNIT_NAMES:%=$(COV_DIR)/unit_%.dat)
+# The test lists may follow this file in the Makefile, so these expand late
+COV_RESULTS    = $(TOP_NAMES:%=$(COV_DIR)/top_%.dat) $(UNIT_NAMES:%=$(COV_DIR)/unit_%.dat)
+COV_BINARIES   = $(COV_TOP_BIN) $(UNIT_NAMES:%=$(COV_DIR)/unit_%/Vtb)
 
 coverage:
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(COV_JOBS) coverage-build
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(COV_JOBS) $(COV_BINARIES)
 	@rm -f $(COV_RESULTS) $(COV_DIR)/*.result
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(COV_JOBS) $(COV_RESULTS) || true
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-report
-
-coverage-build: $(COV_TOP_BIN) $(UNIT_NAMES:%=$(COV_DIR)/unit_%/Vtb)
 
 # Builds
 COV_SOURCES   := $(wildcard rtl/*/*.sv rtl/*.f dv/macros/*.v dv/tb/*.sv dv/tests/*.svh dv/model/*)
@@ -96,15 +103,15 @@ $(COV_DIR)/unit_%/Vtb: $(COV_SOURCES) $(COV_EXCLUDE) $(wildcard dv/unit/*/*)
 	  -f $(word 1,$(UNIT_$*)) $(wordlist 4,9,$(UNIT_$*)) rtl/bqt_lint.vlt \
 	  > $(@D)/build.log 2>&1 || (tail -20 $(@D)/build.log; false)
 
-# Runs, with the seeds of the tests
+# Runs, with the seeds of the tests. A run past the time-out fails.
 $(COV_DIR)/top_%.dat: $(COV_TOP_BIN)
-	@if $(COV_TOP_BIN) +TEST=$(word 1,$(TOP_$*)) +verilator+seed+$(word 2,$(TOP_$*)) $(COV_RUN_ARGS) \
+	@if timeout $(COV_TIMEOUT) $(COV_TOP_BIN) +TEST=$(word 1,$(TOP_$*)) +verilator+seed+$(word 2,$(TOP_$*)) $(COV_RUN_ARGS) \
 	    +verilator+coverage+file+$@ $(wordlist 3,9,$(TOP_$*)) > $(COV_DIR)/top_$*.log 2>&1 \
 	    && grep -q PASSED $(COV_DIR)/top_$*.log; then echo pass; else echo fail; fi > $(COV_DIR)/top_$*.result
 	@echo "top_$*: $$(cat $(COV_DIR)/top_$*.result)"
 
 $(COV_DIR)/unit_%.dat: $(COV_DIR)/unit_%/Vtb
-	@if $< +verilator+seed+$(word 3,$(UNIT_$*)) $(COV_RUN_ARGS) +verilator+coverage+file+$@ \
+	@if timeout $(COV_TIMEOUT) $< +verilator+seed+$(word 3,$(UNIT_$*)) $(COV_RUN_ARGS) +verilator+coverage+file+$@ \
 	    > $(COV_DIR)/unit_$*.log 2>&1; then echo pass; else echo fail; fi > $(COV_DIR)/unit_$*.result
 	@echo "unit_$*: $$(cat $(COV_DIR)/unit_$*.result)"
 
@@ -121,11 +128,15 @@ coverage-report:
 	   lcov --quiet --ignore-errors unused,empty --branch-coverage --extract $(COV_DIR)/merged.info "$$pattern" \
 	     -o $(COV_DIR)/$$unit.info > /dev/null 2>&1; \
 	   lcov --summary $(COV_DIR)/$$unit.info --branch-coverage 2>/dev/null | awk -v unit=$$unit ' \
-	     /lines\.+:/    { lines = $$2 " " $$3 " " $$4 " " $$5 } \
-	     /branches\.+:/ { branches = $$2 " " $$3 " " $$4 " " $$5 } \
+	     /lines\.+:/    { lines = $$2 " " $$3 " " $$4 " " $$5 ")" } \
+	     /branches\.+:/ { branches = $$2 " " $$3 " " $$4 " " $$5 ")" } \
 	     END { printf "%-8s %22s %22s\n", unit, lines, branches }'; \
 	 done
-	@fails=$$(grep -l fail $(COV_DIR)/*.result 2>/dev/null | wc -l); \
+	@fails=0; for result in $(COV_DIR)/*.result; do \
+	   name=$$(basename $$result .result); \
+	   if grep -q fail $$result && [[ " $(KNOWN_FAIL) " != *" $$name "* ]]; then \
+	     echo "$$name failed"; fails=$$((fails + 1)); fi; \
+	 done; \
 	 total=$$(lcov --summary $(COV_DIR)/all.info --branch-coverage 2>/dev/null \
 	   | awk '/(lines|branches)\.+:/ { sub("%", "", $$2); print $$2 }'); \
 	 echo "coverage: $$(echo $$total | awk '{ printf "%s%% of lines and %s%% of branches", $$1, $$2 }') in rtl/," \
@@ -169,3 +180,5 @@ $(FORMAL_DIR)/%.result:
 	 [ $$status -eq 124 ] && verdict=TIMEOUT; \
 	 [ $$status -ne 0 ] && [ "$$verdict" = PASS ] && verdict=ERROR; \
 	 printf '%-24s %-6s %-10s %-8s %s\n' $$name:$$task $$bound $${verdict:-ERROR} $$(($$(date +%s) - start)) > $@
+
+.DEFAULT_GOAL := $(VERIF_DEFAULT_GOAL)

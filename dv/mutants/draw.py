@@ -594,7 +594,16 @@ def main():
         sys.exit(f"{arguments.table} already holds a draw; use --add with a new seed for more rows")
 
     picked, sizes = draw(arguments.root, arguments.count, arguments.seed, existing)
-    first = 1 + max((int(row["id"][1:]) for row in existing), default=0)
+
+    # Ids follow the draws, so a removed row's id is never given again
+    drawn = 0
+    if existing:
+        with open(table) as handle:
+            for entry in handle:
+                match = re.match(r"# draw with seed \S+: (\d+) rows", entry)
+                if match:
+                    drawn += int(match.group(1))
+    first = 1 + max([drawn] + [int(row["id"][1:]) for row in existing])
     rows = []
     for number, item in enumerate(picked, start=first):
         operator = item["operators"][
