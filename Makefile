@@ -13,6 +13,8 @@ include tools/flow.mk
 include tools/synth.mk
 include mk/verif.mk
 
+.DEFAULT_GOAL := all
+
 # Unit tests: name, file list, top module, seed and parameters
 UNIT_calloc       := dv/unit/calloc/files.f tb 1
 UNIT_calloc_small := dv/unit/calloc/files.f tb 2 -GSMALL=1

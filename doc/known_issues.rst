@@ -80,16 +80,18 @@ none of them corrupts data in the tests that ran.
        are proven. The RTL assertions run in simulation.
    * - Mutants survive
      - ``make mutants`` plants the 30 drawn faults, each in a copy of the RTL,
-       and runs its named test. The first run killed 12, and 17 survived (one
-       more ran out of wall-clock time, which counts as no kill). Two
-       survivors are waived as having no effect, with their reasons in the
-       table. The rows of two shaper lines that a later timing change removed
-       are still to be dropped and replaced by a new draw. New tests for the
-       other survivors are still to be written.
+       and runs its named test. The latest run killed 11, and 14 survived. Two
+       survivors are waived as having no effect and three were proved
+       equivalent, with reasons and proofs in the table and under
+       ``dv/mutants/equiv``. Seven survivors are killed by another existing
+       test, and four (m02, m19, m21, m22) need a new test. Rows m29 and m30
+       left the table because a timing change removed their lines. Rows m31
+       and m32 were drawn to replace them, and were run before the table
+       that holds them was committed.
    * - Formal, coverage and mutants are not in CI
-     - ``make formal`` passes every proof but the queue manager's cover task,
-       which stopped on a database error of the proof tool when the tasks ran
-       in parallel. ``make coverage`` is not run, because compiling the whole
-       top-level testbench with coverage took over 30 minutes. CI runs lint,
-       the structural check, the frame-library check and ``make test``.
-
+     - ``make formal`` passes all seven proofs. ``make coverage`` measured
+       98.8% of lines and 97.3% of branches of the RTL. It exits non-zero
+       because ``top_line_rate_1`` fails under Verilator: only 1,020 of 1,024
+       services sent in the window. The same test passes in the simulator.
+       It also needs lcov, which ``.ci/run`` does not install yet. CI runs
+       lint, the structural check, the frame-library check and ``make test``.
