@@ -87,6 +87,13 @@ module bqt_sched_elig
 
   assign sweep_addr = sweep_word;
 
+  // A service whose decision is in Q, C1 or C2
+  function automatic logic in_decision(logic [SERVICE_W-1:0] service);
+    return (queue_stage_valid && queue_stage_service == service) ||
+        (commit_stage_valid && commit_stage_service == service) ||
+        (commit_stage_valid_q && commit_stage_service_q == service);
+  endfunction
+
   // The queue and shaper bits of a service lag its commit by two cycles, and
   // a sweep lane lands one cycle after it is read. The sweep therefore leaves
   // out the service of a decision in Q, C1 and C2, which the commit rewrite
@@ -96,9 +103,7 @@ module bqt_sched_elig
       int unsigned service;
       logic        served;
       service = 32'(sweep_word) * LANES + i;
-      served = (queue_stage_valid && queue_stage_service == SERVICE_W'(service)) ||
-          (commit_stage_valid && commit_stage_service == SERVICE_W'(service)) ||
-          (commit_stage_valid_q && commit_stage_service_q == SERVICE_W'(service));
+      served = in_decision(SERVICE_W'(service));
       lane_work_d[i] = (service_pir_ok[service] && !served) ?
           queues_to_prios(nonempty[service*SVC_QUEUES+:SVC_QUEUES], prio_map) : '0;
     end
@@ -133,9 +138,9 @@ module bqt_sched_elig
   // conformance before that decision's own charge, and the C3 correction
   // would then keep the stale bit. Such a set is left to the commit rewrite
   // and to the sweep, which reaches the service within 64 cycles.
-  assign enq_served = (queue_stage_valid && queue_stage_service == SERVICE_W'(enq_service)) ||
-      (commit_stage_valid && commit_stage_service == SERVICE_W'(enq_service)) ||
-      (commit_stage_valid_q && commit_stage_service_q == SERVICE_W'(enq_service));
+  // always_comb, not assign, so the stage signals read inside the function
+  // are in its sensitivity
+  always_comb enq_served = in_decision(SERVICE_W'(enq_service));
 
   always_comb begin
     for (int unsigned s = 0; s < CFG.sites; s++) begin
