@@ -153,27 +153,37 @@ FORMAL_FILES   := $(wildcard formal/*/*.sby)
 FORMAL_JOBS    ?= $(shell nproc)
 FORMAL_TIMEOUT ?= 1800
 
-# One result per task, named <sby file>@<task>
+# One result per task, named <sby file>@<task>. A missing proof tool, a task
+# list that cannot be read or a task without a result fails the target.
 formal:
+	@command -v sby > /dev/null || { echo "formal: sby is not installed"; exit 1; }
 	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(FORMAL_JOBS) \
-	   $$(for file in $(FORMAL_FILES); do for task in $$(sby --dumptasks $$file); do \
-	        echo $(FORMAL_DIR)/$$(basename $$file .sby)@$$task.result; done; done) || true
+	@tasks=""; \
+	 for file in $(FORMAL_FILES); do \
+	   names=$$(sby --dumptasks $$file) && [ -n "$$names" ] || { echo "formal: no tasks in $$file"; exit 1; }; \
+	   for task in $$names; do tasks="$$tasks $(FORMAL_DIR)/$$(basename $$file .sby)@$$task.result"; done; \
+	 done; \
+	 [ -n "$$tasks" ] || { echo "formal: no proof files"; exit 1; }; \
+	 echo $$tasks | wc -w > $(FORMAL_DIR)/expected; \
+	 $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(FORMAL_JOBS) $$tasks || true
 	@printf '%-24s %-6s %-10s %-8s %s\n' proof mode bound status seconds
 	@cat $(FORMAL_DIR)/*.result
-	@bad=$$(awk '$$4 != "PASS"' $(FORMAL_DIR)/*.result | wc -l); \
-	 echo "formal: $$(cat $(FORMAL_DIR)/*.result | wc -l) tasks, $$bad not passed"; \
-	 test $$bad -eq 0
+	@ran=$$(cat $(FORMAL_DIR)/*.result | wc -l); expected=$$(cat $(FORMAL_DIR)/expected); \
+	 bad=$$(awk '$$4 != "PASS"' $(FORMAL_DIR)/*.result | wc -l); \
+	 echo "formal: $$ran of $$expected tasks ran, $$bad not passed"; \
+	 test $$bad -eq 0 && test $$ran -eq $$expected
 
 # The proofs name their files from their own folder. An undecided, errored or
-# timed-out task fails like a failed one.
+# timed-out task fails like a failed one. Each task gets its own work folder
+# through -d, because with --prefix the tasks of one file share a status
+# database, which a parallel task deletes and rewrites while another is open.
 $(FORMAL_DIR)/%.result:
 	@name=$(word 1,$(subst @, ,$*)); task=$(word 2,$(subst @, ,$*)); \
 	 file=$(wildcard formal/*/$(word 1,$(subst @, ,$*)).sby); \
 	 bound=$$(sby --dumpcfg $$file $$task | awk '$$1 == "mode" { mode = $$2 } $$1 == "depth" { depth = $$2 } \
 	   END { print mode, (mode == "prove" ? "unbounded" : "depth-" (depth == "" ? 20 : depth)) }'); \
 	 start=$$(date +%s); \
-	 (cd $$(dirname $$file) && timeout $(FORMAL_TIMEOUT) sby -f --prefix $(CURDIR)/$(FORMAL_DIR)/$$name \
+	 (cd $$(dirname $$file) && timeout $(FORMAL_TIMEOUT) sby -f -d $(CURDIR)/$(FORMAL_DIR)/$${name}_$$task \
 	   $$(basename $$file) $$task) > $(FORMAL_DIR)/$*.log 2>&1; \
 	 status=$$?; \
 	 verdict=$$(awk '{ print $$1; exit }' $(FORMAL_DIR)/$${name}_$$task/status 2>/dev/null); \
