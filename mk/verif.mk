@@ -152,11 +152,15 @@ FORMAL_DIR     := $(BUILD)/verif/formal
 FORMAL_FILES   := $(wildcard formal/*/*.sby)
 FORMAL_JOBS    ?= $(shell nproc)
 FORMAL_TIMEOUT ?= 1800
+# The proof tool, the reader and model checkers it calls, and the SMT solver
+FORMAL_TOOLS   := sby yosys yosys-abc yices-smt2
 
 # One result per task, named <sby file>@<task>. A missing proof tool, a task
 # list that cannot be read or a task without a result fails the target.
 formal:
-	@command -v sby > /dev/null || { echo "formal: sby is not installed"; exit 1; }
+	@for tool in $(FORMAL_TOOLS); do \
+	   command -v $$tool > /dev/null || { echo "formal: $$tool is not installed"; exit 1; }; \
+	 done
 	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
 	@tasks=""; \
 	 for file in $(FORMAL_FILES); do \
