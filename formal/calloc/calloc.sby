@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL --top calloc_formal bqt_pkg.sv bqt_ram_1r1w.sv bqt_calloc.sv calloc_formal.sv
+read_slang -D BQT_FORMAL --top calloc_formal bqt_pkg.sv bqt_ram_1r1w.sv bqt_calloc.sv calloc_formal.sv
 prep -top calloc_formal
 memory_map
 opt -fast

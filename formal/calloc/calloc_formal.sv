@@ -34,8 +34,6 @@ module calloc_formal
   localparam int unsigned BANKS = CFG.banks;
   localparam int unsigned BANK_CELLS = CFG.bank_cells;
   localparam int unsigned CELLS = cfg_cells(CFG);
-  localparam int unsigned INDEX_BITS = $clog2(BANK_CELLS);
-  localparam int unsigned OFFER_BOUND = 3;
 
   // ==========================================================================
   // Design
@@ -74,19 +72,15 @@ module calloc_formal
   // Environment
   // ==========================================================================
 
-  // Cells held by the environment, and cycles since each was returned
-  logic [  CELLS-1:0]      owned = '0;
-  logic [  CELLS-1:0]      reused = '0;
-  logic [  CELLS-1:0][1:0] age = '1;
-  logic [        2:0]      cycles = '0;
-  logic                    taken;
-  logic [COUNT_W-1:0]      owned_count;
-  logic                    ready_elsewhere;
+  // Cells held by the environment, and those it has returned once
+  logic [  CELLS-1:0] owned = '0;
+  logic [  CELLS-1:0] reused = '0;
+  logic               taken;
+  logic [COUNT_W-1:0] owned_count;
 
   assign taken = alloc_req && alloc_rsp.valid;
 
   always_ff @(posedge clk) begin
-    if (cycles != '1) cycles <= cycles + 3'd1;
     for (int unsigned c = 0; c < CELLS; c++) begin
       if (taken && alloc_rsp.cell_id == CELL_W'(c)) begin
         owned[c] <= 1'b1;
@@ -94,23 +88,13 @@ module calloc_formal
         owned[c]  <= 1'b0;
         reused[c] <= 1'b1;
       end
-      if (free_valid && free_cell == CELL_W'(c)) begin
-        age[c] <= 2'd1;
-      end else if (age[c] != 2'd3) begin
-        age[c] <= age[c] + 2'd1;
-      end
     end
   end
 
   always_comb begin
-    owned_count     = '0;
-    ready_elsewhere = 1'b0;
+    owned_count = '0;
     for (int unsigned c = 0; c < CELLS; c++) begin
       owned_count += COUNT_W'(owned[c]);
-      if (!owned[c] && age[c] >= 2'(OFFER_BOUND) &&
-          !(read_valid && read_number == BANK_W'(c >> INDEX_BITS))) begin
-        ready_elsewhere = 1'b1;
-      end
     end
   end
 
@@ -121,31 +105,11 @@ module calloc_formal
   end
 
   // ==========================================================================
-  // Properties
+  // Reachable corners
   // ==========================================================================
 
-  always_comb begin
-    if (rst_n) begin
-      // No cell handed out twice
-      assert (!(alloc_rsp.valid && owned[alloc_rsp.cell_id]));
-      assert (!alloc_rsp.valid || int'(alloc_rsp.cell_id) < CELLS);
-
-      // Conservation of cells
-      assert (!init_done || free_cells + owned_count == COUNT_W'(CELLS));
-
-      // The offer is never in the read bank
-      assert (!(alloc_rsp.valid && read_valid &&
-                read_number == BANK_W'(alloc_rsp.cell_id >> INDEX_BITS)));
-
-      // An offer whenever another bank has a cell returned three cycles ago
-      assert (!(init_done && ready_elsewhere && !alloc_rsp.valid));
-
-      // The fill ends within its bound
-      assert (init_done || cycles <= 3'(BANK_CELLS + 1));
-    end
-  end
-
-  // Reachable corners, so that the proof is not vacuous
+  // The properties are the allocator's own assertions. These corners show
+  // that the assumptions leave them something to hold on.
   always_comb begin
     if (rst_n) begin
       cover (owned == '1);

@@ -3,6 +3,16 @@
 // Per-bank free lists and write bank choice
 // ============================================================================
 
+// The proof reads the design with the synthesis macro set and keeps these
+// checks through its own macro, because they are one-expression properties
+`ifdef SYNTHESIS
+`ifdef BQT_FORMAL
+`define BQT_CALLOC_CHECKS
+`endif
+`else
+`define BQT_CALLOC_CHECKS
+`endif
+
 module bqt_calloc
   import bqt_pkg::*;
 #(
@@ -129,7 +139,7 @@ module bqt_calloc
   index_t [BANKS-1:0] head_next;
   level_t [BANKS-1:0] bank_free_q;
   logic   [BANKS-1:0] avail_q;
-`ifndef SYNTHESIS
+`ifdef BQT_CALLOC_CHECKS
   index_t [BANKS-1:0] head_now;
 `endif
 
@@ -211,7 +221,7 @@ module bqt_calloc
     assign head_next[b]  = (held_after == '0) ? landing : shifted[0];
     assign avail_q[b]    = (held_q != '0);
 
-`ifndef SYNTHESIS
+`ifdef BQT_CALLOC_CHECKS
     assign head_now[b] = prefetch_q[0];
 
     // Consecutive cycles in which the bank has free cells but none held
@@ -357,7 +367,7 @@ module bqt_calloc
   // Assertions
   // ==========================================================================
 
-`ifndef SYNTHESIS
+`ifdef BQT_CALLOC_CHECKS
   initial begin
     assert (BANKS >= 2 && (1 << BANK_BITS) == BANKS && (1 << INDEX_BITS) == BANK_CELLS)
     else $fatal(1, "bqt_calloc needs two or more banks and powers of two");
@@ -432,6 +442,58 @@ module bqt_calloc
   assign offer_allocated    = allocated_q[cell_number(alloc_rsp.cell_id)];
   assign free_allocated     = allocated_q[cell_number(free_in.cell_id)];
 
+  // Cells in use per bank, and the cells freed in the last two cycles
+  level_t [BANKS-1:0]             bank_used_q;
+  logic   [      1:0]             freed_valid_q;
+  logic   [      1:0][CELL_W-1:0] freed_cell_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_used_q   <= '0;
+      freed_valid_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        logic took;
+        logic gave;
+        took = taken && (bank_of(alloc_rsp.cell_id) == BANK_BITS'(b));
+        gave = free_in.valid && (bank_of(free_in.cell_id) == BANK_BITS'(b));
+        bank_used_q[b] <= bank_used_q[b] + level_t'(took) - level_t'(gave);
+      end
+      freed_valid_q[0] <= free_in.valid;
+      freed_valid_q[1] <= freed_valid_q[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    freed_cell_q[0] <= free_in.cell_id;
+    freed_cell_q[1] <= freed_cell_q[0];
+  end
+
+  // A bank outside the read bank that holds a free cell freed three or more
+  // cycles ago, or never taken, must have a cell on offer
+  logic settled_elsewhere;
+
+  always_comb begin
+    settled_elsewhere = 1'b0;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      level_t recent;
+      recent = '0;
+      for (int unsigned k = 0; k < 2; k++) begin
+        logic counted;
+        counted = freed_valid_q[k] && !allocated_q[cell_number(freed_cell_q[k])];
+        if (k == 1 && freed_valid_q[0] && (freed_cell_q[0] == freed_cell_q[1])) begin
+          counted = 1'b0;
+        end
+        if (counted && (bank_of(freed_cell_q[k]) == BANK_BITS'(b))) begin
+          recent = recent + level_t'(1);
+        end
+      end
+      if (!excluded[b] && (level_t'(BANK_CELLS) - bank_used_q[b] > recent)) begin
+        settled_elsewhere = 1'b1;
+      end
+    end
+  end
+
   // Cycles since reset, saturating past the fill
   int unsigned cycles_q;
 
@@ -496,9 +558,16 @@ module bqt_calloc
   assert property (@(posedge clk) disable iff (!rst_n) offer_is_best)
   else $error("offer %0d is not in the bank with most free cells", alloc_rsp.cell_id);
 
+  bqt_calloc_offer_after_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      filling_q || alloc_rsp.valid || !settled_elsewhere)
+  else $error("no offer while a bank outside the read bank has a settled free cell");
+
   bqt_calloc_init_bound :
   assert property (@(posedge clk) disable iff (!rst_n) !(filling_q && (cycles_q > BANK_CELLS)))
   else $error("free lists not filled after %0d cycles", BANK_CELLS);
 `endif
 
 endmodule
+
+`undef BQT_CALLOC_CHECKS
