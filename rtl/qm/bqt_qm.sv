@@ -534,9 +534,36 @@ module bqt_qm
   assert property (pop_req.valid |-> ##4 desc.valid && desc.queue == $past(pop_req.queue, 4))
   else $error("bqt_qm: descriptor missing or out of pop order");
 
+  bqt_qm_desc_port :
+  assert property (pop_req.valid |-> ##4 desc.port == $past(pop_req.port, 4))
+  else $error("bqt_qm: descriptor port differs from its pop");
+
+  bqt_qm_desc_prio :
+  assert property (pop_req.valid |-> ##4 desc.prio == $past(pop_req.prio, 4))
+  else $error("bqt_qm: descriptor priority differs from its pop");
+
   bqt_qm_desc_from_pop :
   assert property (desc.valid |-> $past(pop_req.valid, 4))
   else $error("bqt_qm: descriptor without a pop");
+
+  // An enqueue beside a pop of the same cycle issues one cycle later
+  logic enq_direct;
+  logic enq_behind;
+
+  assign enq_direct = enq_take && !pop_req.valid;
+  assign enq_behind = enq_take && pop_req.valid;
+
+  bqt_qm_enq_note_order :
+  assert property (enq_direct |-> ##2 enq_note.valid && enq_note.queue == $past(enq_req.queue, 2))
+  else $error("bqt_qm: enqueue notice missing or out of order");
+
+  bqt_qm_enq_note_held_order :
+  assert property (enq_behind |-> ##3 enq_note.valid && enq_note.queue == $past(enq_req.queue, 3))
+  else $error("bqt_qm: notice of a held enqueue missing or out of order");
+
+  bqt_qm_enq_note_from_enq :
+  assert property (enq_note.valid |-> $past(enq_direct, 2) || $past(enq_behind, 3))
+  else $error("bqt_qm: enqueue notice without an enqueue");
 
   bqt_qm_enq_note_shown :
   assert property (enq_note.valid |-> nonempty[enq_note.queue[QIDX_W-1:0]])

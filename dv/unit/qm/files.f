@@ -6,4 +6,5 @@ rtl/qm/bqt_qm_head.sv
 rtl/qm/bqt_qm.sv
 -y dv/macros
 +libext+.v
+dv/unit/qm/bqt_qm_check.sv
 dv/unit/qm/tb.sv

@@ -70,6 +70,23 @@ module tb;
       .desc       (desc)
   );
 
+  bqt_qm_check #(
+      .CFG(CFG)
+  ) u_check (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .enq_req    (enq_req),
+      .enq_ready  (enq_ready),
+      .nonempty   (nonempty),
+      .head_req   (head_req),
+      .head_rsp   (head_rsp),
+      .pop_req    (pop_req),
+      .desc       (desc),
+      .link_wr    (link_wr),
+      .link_rd_req(link_rd_req),
+      .link_rd_rsp(link_rd_rsp)
+  );
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
