@@ -1,0 +1,50 @@
+# ============================================================================
+# pnr.mk
+# Layout target: gatesyn, then laypnr under the stock flow
+# ============================================================================
+
+PNR_CONFIG     ?= syn/pnr/config.mk
+PNR_DIR        ?= build/pnr
+PNR_UNITS      ?= calloc cbuf sched regs adm deq qm shp
+PNR_CORES      ?= 4
+PNR_SYNTH_CORES ?= 3
+PNR_ROUTER     ?= /usr/local/bin/laypnr
+
+# Both makes run in the project root and get absolute paths
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+    DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_DIR)) \
+    OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr
+# Every unit is laid out and checked before the reports are read
+pnr:
+	@$(MAKE) --no-print-directory -k $(PNR_UNITS:%=$(PNR_DIR)/%.equiv) || true
+	$(PYTHON) syn/pnr/check_reports.py --work $(PNR_DIR) $(PNR_UNITS)
+
+# Netlist of one unit, in build/pnr/netlist/bqt_<unit>
+$(PNR_DIR)/%.synth:
+	@mkdir -p $(PNR_DIR)
+	@echo "pnr: synthesis of bqt_$*"
+	@$(PNR_FLOW) -f tools/pnr_flow.mk BQT_UNIT=$* \
+	    BQT_TOOLS=$(abspath tools) BQT_SYNTH_CORES=$(PNR_SYNTH_CORES) bqt-netlist \
+	    || { tail -20 $(PNR_DIR)/netlist/bqt_$*/synth.log; exit 1; }
+	@touch $@
+
+# Layout of one unit to GDS, log in build/pnr/bqt_<unit>.log
+$(PNR_DIR)/%.done: $(PNR_DIR)/%.synth
+	@echo "pnr: layout of bqt_$*, log in $(PNR_DIR)/bqt_$*.log"
+	@rm -rf $(PNR_DIR)/logs/asap7/bqt_$* $(PNR_DIR)/reports/asap7/bqt_$* \
+	    $(PNR_DIR)/results/asap7/bqt_$* $(PNR_DIR)/objects/asap7/bqt_$*
+	@$(PNR_FLOW) BQT_UNIT=$* SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/netlist/bqt_$*/bqt_$*.v) finish \
+	    > $(PNR_DIR)/bqt_$*.log 2>&1 || { tail -30 $(PNR_DIR)/bqt_$*.log; exit 1; }
+	@$(PNR_FLOW) -f tools/pnr_flow.mk BQT_UNIT=$* BQT_ROOT=$(CURDIR) bqt-signoff \
+	    >> $(PNR_DIR)/bqt_$*.log 2>&1 || { tail -30 $(PNR_DIR)/bqt_$*.log; exit 1; }
+	@touch $@
+
+# Equivalence of the routed netlist with the RTL, in build/pnr/equiv/bqt_<unit>.
+# The exit code is kept for the report reader, which passes only 0.
+$(PNR_DIR)/%.equiv: $(PNR_DIR)/%.done
+	@echo "pnr: equivalence of bqt_$*"
+	@$(PNR_FLOW) -f tools/pnr_flow.mk BQT_UNIT=$* bqt-equiv > $(PNR_DIR)/bqt_$*.equiv.log 2>&1 \
+	    || { cat $(PNR_DIR)/equiv/bqt_$*/verdict.txt; exit 1; }
+	@touch $@
