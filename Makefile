@@ -11,6 +11,7 @@ PYTHON     ?= python3
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/pnr.mk
 include mk/verif.mk
 
 .DEFAULT_GOAL := all

@@ -55,6 +55,8 @@ set core_outputs [get_ports {
 
 set_input_delay  -clock clk -max $core_in_max  $core_inputs
 set_input_delay  -clock clk -min $core_in_min  $core_inputs
+set_input_delay  -clock clk -max $core_in_max  [get_ports rst_n]
+set_input_delay  -clock clk -min $core_in_min  [get_ports rst_n]
 set_output_delay -clock clk -max $core_out_max $core_outputs
 set_output_delay -clock clk -min $core_out_min $core_outputs
 
@@ -80,6 +82,8 @@ set apb_outputs [get_ports {
 
 set_input_delay  -clock pclk -max $apb_in_max  $apb_inputs
 set_input_delay  -clock pclk -min $apb_in_min  $apb_inputs
+set_input_delay  -clock pclk -max $apb_in_max  [get_ports presetn]
+set_input_delay  -clock pclk -min $apb_in_min  [get_ports presetn]
 set_output_delay -clock pclk -max $apb_out_max $apb_outputs
 set_output_delay -clock pclk -min $apb_out_min $apb_outputs
 
@@ -87,10 +91,9 @@ set_output_delay -clock pclk -min $apb_out_min $apb_outputs
 # Resets
 # ============================================================================
 
-# rst_n and presetn get no port delay, and recovery at the asynchronous
-# reset pins is not checked. The reset nets are not buffered before
-# placement, so a delay timed on them here would mean nothing. Layout must
-# time them again once the reset trees are built.
+# Recovery at the asynchronous reset pins is not checked here. The reset
+# nets are not buffered before placement, so a time on them would mean
+# nothing. The layout constraints time them behind the reset trees.
 set_false_path -to [all_registers -async_pins]
 
 # ============================================================================
