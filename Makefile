@@ -12,6 +12,7 @@ PYTHON     ?= python3
 include tools/flow.mk
 include tools/synth.mk
 include tools/pnr.mk
+include tools/gate.mk
 include mk/verif.mk
 
 .DEFAULT_GOAL := all
