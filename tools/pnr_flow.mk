@@ -43,7 +43,7 @@ bqt-equiv:
 	@rm -rf $(BQT_EQUIV_DIR)
 	@mkdir -p $(BQT_EQUIV_DIR)/in
 	@cp $(BQT_FINAL) $(BQT_EQUIV_DIR)/in/net.v
-	gatesyn ref --top $(DESIGN_NAME) -G "$(BQT_PARAMETER)" \
+	gatesyn ref --top $(DESIGN_NAME) -G "$(BQT_PARAMETER)" $(foreach lib,$(ADDITIONAL_LIBS),--lib $(lib)) \
 	    --findings $(BQT_EQUIV_DIR)/in/ref.found -o $(BQT_EQUIV_DIR)/in/ref.v $(VERILOG_FILES) \
 	    > $(BQT_EQUIV_DIR)/ref.log 2>&1
 	@{ echo "input_paths:"; \
@@ -51,7 +51,7 @@ bqt-equiv:
 	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
 	   echo "verilog_design1_top: '$(DESIGN_NAME)'"; \
 	   echo "verilog_design2_top: '$(DESIGN_NAME)'"; \
-	   echo "liberty_files: [$(foreach lib,$(WC_NLDM_LIB_FILES),'$(lib)',) ]" | sed 's/, \]/]/'; \
+	   echo "liberty_files: [$(foreach lib,$(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS),'$(lib)',) ]" | sed 's/, \]/]/'; \
 	   echo "mode: settled"; \
 	   echo "golden_x: free"; \
 	   echo "coarse_cells: true"; \
