@@ -161,10 +161,16 @@ def check_unit(work, unit):
     drc = read_drc(reports / "5_route_drc.rpt")
     route_drc = read_route_log(logs / "5_2_route.log")
     metrics = read_metrics(logs / "6_report.json")
-    equiv = read_exit_code(work / "equiv" / design / "exit_code")
+    try:
+        equiv = read_exit_code(work / "equiv" / design / "exit_code")
+    except ReportError as error:
+        equiv = None
+        equiv_error = str(error)
 
     failures = []
-    if equiv != 0:
+    if equiv is None:
+        failures.append(equiv_error)
+    elif equiv != 0:
         failures.append(f"equivalence check ended with exit code {equiv}, not 0")
     if wiring["unrouted"]:
         failures.append(f"{wiring['unrouted']} unrouted nets")
@@ -225,7 +231,7 @@ def main():
         groups = sorted({group for (_, _, group) in row["worst"]})
         for index, group in enumerate(groups):
             lead = (f"{row['unit']:<12}{row['cells']:>8}{row['macros']:>7}{row['core_um2']:>10.0f}"
-                    f"{row['unrouted']:>9}{row['drc']:>5}{row['equiv']:>6}") if index == 0 else " " * 57
+                    f"{row['unrouted']:>9}{row['drc']:>5}{'-' if row['equiv'] is None else row['equiv']:>6}") if index == 0 else " " * 57
             print(f"{lead}  {group:<13}"
                   f"{slack_text(row['worst'], 'max', 'WC', group):>9}"
                   f"{slack_text(row['worst'], 'max', 'BC', group):>9}"
