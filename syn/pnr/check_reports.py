@@ -31,6 +31,11 @@ METRICS = (
     "finish__design__core__area",
 )
 
+# Cells of the netlist as it enters the floorplan, before any repair
+FLOORPLAN_METRICS = (
+    "floorplan__design__instance__count__stdcell",
+)
+
 
 class ReportError(Exception):
     pass
@@ -135,12 +140,12 @@ def read_exit_code(path):
     return int(text)
 
 
-def read_metrics(path):
+def read_metrics(path, keys):
     try:
         metrics = json.loads(read_text(path))
     except json.JSONDecodeError as error:
         raise ReportError(f"{path}: {error}") from error
-    for key in METRICS:
+    for key in keys:
         if key not in metrics:
             raise ReportError(f"{path}: no metric {key}")
     return metrics
@@ -160,7 +165,8 @@ def check_unit(work, unit):
     clocks = clocks_of(results / "6_final.sdc")
     drc = read_drc(reports / "5_route_drc.rpt")
     route_drc = read_route_log(logs / "5_2_route.log")
-    metrics = read_metrics(logs / "6_report.json")
+    metrics = read_metrics(logs / "6_report.json", METRICS)
+    floorplan = read_metrics(logs / "2_1_floorplan.json", FLOORPLAN_METRICS)
     try:
         equiv = read_exit_code(work / "equiv" / design / "exit_code")
     except ReportError as error:
@@ -193,6 +199,7 @@ def check_unit(work, unit):
              - metrics["finish__design__instance__count__class:tap_cell"])
     row = {
         "unit": design,
+        "netlist": floorplan["floorplan__design__instance__count__stdcell"],
         "cells": cells,
         "macros": metrics["finish__design__instance__count__macros"],
         "core_um2": metrics["finish__design__core__area"],
@@ -225,19 +232,21 @@ def main():
         except ReportError as error:
             errors.append(str(error))
 
-    print(f"{'unit':<12}{'cells':>8}{'macros':>7}{'core_um2':>10}{'unrouted':>9}{'drc':>5}{'equiv':>6}"
+    print(f"{'unit':<12}{'netlist':>8}{'cells':>8}{'macros':>7}{'core_um2':>10}{'unrouted':>9}{'drc':>5}{'equiv':>6}"
           f"  {'group':<13}{'setup_WC':>9}{'setup_BC':>9}{'hold_WC':>8}{'hold_BC':>8}")
     for row in rows:
         groups = sorted({group for (_, _, group) in row["worst"]})
         for index, group in enumerate(groups):
-            lead = (f"{row['unit']:<12}{row['cells']:>8}{row['macros']:>7}{row['core_um2']:>10.0f}"
-                    f"{row['unrouted']:>9}{row['drc']:>5}{'-' if row['equiv'] is None else row['equiv']:>6}") if index == 0 else " " * 57
+            lead = (f"{row['unit']:<12}{row['netlist']:>8}{row['cells']:>8}{row['macros']:>7}{row['core_um2']:>10.0f}"
+                    f"{row['unrouted']:>9}{row['drc']:>5}{'-' if row['equiv'] is None else row['equiv']:>6}") if index == 0 else " " * 65
             print(f"{lead}  {group:<13}"
                   f"{slack_text(row['worst'], 'max', 'WC', group):>9}"
                   f"{slack_text(row['worst'], 'max', 'BC', group):>9}"
                   f"{slack_text(row['worst'], 'min', 'WC', group):>8}"
                   f"{slack_text(row['worst'], 'min', 'BC', group):>8}")
-    print("Slack in ps, setup at maximum and hold at minimum delay for each corner.")
+    print("Netlist counts the cells that enter the floorplan and cells those of the")
+    print("final layout, fillers and taps left out. Slack is in ps, setup at maximum")
+    print("and hold at minimum delay for each corner.")
     print("The equivalence column holds the exit code of the check, which passes only at 0.")
 
     for row in rows:
