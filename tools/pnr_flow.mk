@@ -30,7 +30,9 @@ bqt-signoff:
 # Equivalence of the routed netlist with its RTL
 # ============================================================================
 
-# eqcheck refuses inputs in its own folder, so they lie one folder below
+# eqcheck refuses inputs in its own folder, so they lie one folder below.
+# Units hold registers without a reset, so the designs differ from some
+# power-up states: both are compared from the reset, in mode reset.
 BQT_EQUIV_DIR  ?= $(WORK_HOME)/equiv/$(DESIGN_NICKNAME)
 BQT_PARAMETER   = $(word 1,$(VERILOG_TOP_PARAMS))=$(word 2,$(VERILOG_TOP_PARAMS))
 BQT_FINAL       = $(RESULTS_DIR)/6_final.v
@@ -52,7 +54,9 @@ bqt-equiv:
 	   echo "verilog_design1_top: '$(DESIGN_NAME)'"; \
 	   echo "verilog_design2_top: '$(DESIGN_NAME)'"; \
 	   echo "liberty_files: [$(foreach lib,$(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS),'$(lib)',) ]" | sed 's/, \]/]/'; \
-	   echo "mode: settled"; \
+	   echo "mode: reset"; \
+	   echo "reset: {rst_n: 0$(if $(BQT_HAS_PCLK),$(BQT_COMMA) presetn: 0)}"; \
+	   echo "reset_cycles: 4"; \
 	   echo "golden_x: free"; \
 	   echo "coarse_cells: true"; \
 	   echo "clock: [$(BQT_CLOCKS)]"; \
