@@ -11,6 +11,8 @@ PYTHON     ?= python3
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/gate.mk
 include mk/verif.mk
 
 .DEFAULT_GOAL := all
