@@ -18,6 +18,9 @@ sim_unit = $(SIM) -f $(1) --top $(2) --seed $(3) $(4)
 SIM_NO_RUN    := --lint-only
 SIM_FAIL_FAST := --stop-after-errors 10
 
+# Log line of an error, a fatal or a failed assertion, as an extended regex
+SIM_FAIL_LINE := ^(ERROR|FATAL):
+
 # Structural check of the whole design
 MACRO_MODELS := $(wildcard dv/macros/*.v)
 syn_elab = $(SYN) lint --top bqt_top --rules chip --no-latches \
