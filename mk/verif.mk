@@ -25,14 +25,20 @@ MUTANT_DIR     := $(BUILD)/mutants
 MUTANT_TIMEOUT ?= 600
 MUTANT_JOBS    ?= $(shell nproc)
 
-MUTANT_ROWS    := $(shell awk -F'\t' '/^m[0-9]/ { print $$1 "=" $$7 }' $(MUTANT_TABLE))
+# A mutant runs the test of its last catch row, or else its drawn test
+MUTANT_ROWS    := $(shell awk -F'\t' '/^m[0-9]/ { order[++count] = $$1; test[$$1] = $$7 } \
+                    /^catch\t/ { test[$$2] = $$3 } \
+                    END { for (i = 1; i <= count; i++) print order[i] "=" test[order[i]] }' $(MUTANT_TABLE))
 MUTANT_IDS     := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst =, ,$(row))))
 $(foreach row,$(MUTANT_ROWS),$(eval MUTANT_TEST_$(firstword $(subst =, ,$(row))) := $(lastword $(subst =, ,$(row)))))
 MUTANT_TESTS   := $(sort $(foreach id,$(MUTANT_IDS),$(MUTANT_TEST_$(id))))
 MUTANT_RESULTS := $(MUTANT_TESTS:%=$(MUTANT_DIR)/base_%/result) $(MUTANT_IDS:%=$(MUTANT_DIR)/%/result)
 
-# A baseline runs every test in a clean copy, so a test that already fails kills nothing
-mutant_test    = $(if $(filter base_%,$(1)),$(1:base_%=%),$(MUTANT_TEST_$(1)))
+# A folder is a mutant (m05), a mutant against another test (m05@top_stats_1)
+# or a baseline, which runs a test in a clean copy, so a test that already
+# fails kills nothing
+mutant_id      = $(if $(filter base_%,$(1)),,$(firstword $(subst @, ,$(1))))
+mutant_test    = $(if $(filter base_%,$(1)),$(1:base_%=%),$(if $(findstring @,$(1)),$(lastword $(subst @, ,$(1))),$(MUTANT_TEST_$(1))))
 
 mutants:
 	@rm -f $(MUTANT_RESULTS)
@@ -42,11 +48,11 @@ mutants:
 # The test ends at its tenth error, which only shortens a failing run. A
 # survivor with a proof in dv/mutants/equiv/ is then checked with eqy.
 $(MUTANT_DIR)/%/result:
-	@$(PYTHON) dv/mutants/plant.py --table $(MUTANT_TABLE) --dir $(@D) $(if $(filter base_%,$*),,--id $*) > /dev/null; \
-	 dv/mutants/run.sh $(@D) $(MUTANT_TIMEOUT) '$(call pass_word,$(call mutant_test,$*))' \
+	@$(PYTHON) dv/mutants/plant.py --table $(MUTANT_TABLE) --dir $(@D) $(if $(call mutant_id,$*),--id $(call mutant_id,$*)); \
+	 dv/mutants/run.sh $(@D) $(MUTANT_TIMEOUT) '$(call pass_word,$(call mutant_test,$*))' '$(SIM_FAIL_LINE)' \
 	   '$(call test_command,$(call mutant_test,$*),$(SIM_NO_RUN))' \
 	   '$(call test_command,$(call mutant_test,$*),$(SIM_FAIL_FAST))' \
-	   '$(wildcard $(CURDIR)/dv/mutants/equiv/$*.eqy)'; \
+	   '$(if $(call mutant_id,$*),$(wildcard $(CURDIR)/dv/mutants/equiv/$(call mutant_id,$*).eqy))'; \
 	 echo "$* $(call mutant_test,$*): $$(cat $@)"
 
 # ============================================================================

@@ -6,6 +6,7 @@
 
 import argparse
 import os
+import re
 import shutil
 import sys
 
@@ -21,13 +22,27 @@ def read_row(table, wanted):
     return None
 
 
+def code_of(text):
+    """Code of a line without its comment or any white space."""
+    return re.sub(r"\s+", "", text.split("//")[0])
+
+
 def find_line(lines, row):
-    """Index of the drawn line, which may have moved since the draw."""
-    index = int(row["line"]) - 1
-    if 0 <= index < len(lines) and lines[index].strip() == row["old"]:
-        return index
-    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-    return matches[0] if len(matches) == 1 else None
+    """Index of the drawn line by its old text, nearest the recorded number.
+
+    Lines move as the design changes and formatting may realign them, so the
+    text is compared without white space or a trailing comment. Returns the
+    index and None, or None and the reason the line was not found.
+    """
+    wanted = code_of(row["old"])
+    recorded = int(row["line"]) - 1
+    matches = [number for number, text in enumerate(lines) if code_of(text) == wanted]
+    if not matches:
+        return None, "line-gone"
+    distances = sorted(abs(number - recorded) for number in matches)
+    if len(distances) > 1 and distances[0] == distances[1]:
+        return None, "line-ambiguous"
+    return min(matches, key=lambda number: abs(number - recorded)), None
 
 
 def main():
@@ -59,21 +74,27 @@ def main():
     if row is None:
         sys.exit(f"{arguments.id} is not in {arguments.table}")
     target = os.path.join(arguments.dir, row["file"])
-    with open(target) as handle:
-        lines = handle.read().split("\n")
-    index = find_line(lines, row)
+    if os.path.isfile(target):
+        with open(target) as handle:
+            lines = handle.read().split("\n")
+        index, reason = find_line(lines, row)
+    else:
+        index, reason = None, "line-gone"
     if index is None:
         with open(os.path.join(arguments.dir, "result"), "w") as handle:
-            handle.write("line-gone 0\n")
-        print(f"{arguments.id}: line gone from {row['file']}")
+            handle.write(f"{reason} 0\n")
+        print(f"{arguments.id}: {reason.replace('-', ' ')} in {row['file']}")
         return 3
 
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
+    # The indent and any trailing comment of the line are kept
+    text = lines[index]
+    indent = text[: len(text) - len(text.lstrip())]
+    comment = text[text.index("//"):] if "//" in text else ""
+    lines[index] = indent + row["new"] + (" " + comment if comment else "")
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
     with open(os.path.join(arguments.dir, "planted.txt"), "w") as handle:
-        handle.write(f"{row['file']}:{index + 1}\n-{row['old']}\n+{row['new']}\n")
+        handle.write(f"{row['file']}:{index + 1}\n-{text.strip()}\n+{lines[index].strip()}\n")
     return 0
 
 

@@ -8,9 +8,10 @@ set -u
 dir=$1
 limit=$2
 pass_word=$3
-build_command=$4
-test_command=$5
-equivalence=${6:-}
+fail_pattern=$4
+build_command=$5
+test_command=$6
+equivalence=${7:-}
 
 cd "$dir" || exit 1
 [ -f result ] && exit 0
@@ -29,12 +30,18 @@ timeout --kill-after=10 "$limit" bash -c "$test_command" 2>&1 | head -c 20000000
 status=$?
 seconds=$(($(date +%s) - start))
 
+# A kill needs a failed run whose log holds the simulator's report of an
+# error or a fatal, from the testbench, an assertion or the cycle watchdog. A
+# crash, a run cut by the time limit or one that ends without its pass word
+# is no kill.
 if [ $status -eq 124 ] || [ $status -eq 137 ]; then
   state=timeout
 elif [ $status -eq 0 ] && { [ -z "$pass_word" ] || grep -q "$pass_word" test.log; }; then
   state=pass
-else
+elif [ $status -ne 0 ] && grep -Eq "$fail_pattern" test.log; then
   state=fail
+else
+  state=no-verdict
 fi
 
 # Equivalence proof of a survivor

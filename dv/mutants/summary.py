@@ -10,16 +10,26 @@ import sys
 
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "test", "old", "new", "waiver"]
 MAX_WAIVERS = 2
+GOOD = ("killed", "waived", "equivalent")
+ORDER = ["killed", "equivalent", "waived", "survived", "line-gone", "line-ambiguous", "build-error",
+         "timeout", "no-verdict", "baseline-failed", "missing"]
 
 
 def read_table(path):
+    """Drawn rows in order, each with the test that make mutants runs."""
     rows = []
+    catches = {}
     with open(path) as handle:
         for entry in handle:
             fields = entry.rstrip("\n").split("\t")
             if entry.startswith("#") or fields[0] in ("", "id"):
                 continue
+            if fields[0] == "catch":
+                catches[fields[1]] = fields[2]
+                continue
             rows.append(dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields)))))
+    for row in rows:
+        row["run"] = catches.get(row["id"], row["test"])
     return rows
 
 
@@ -29,7 +39,20 @@ def read_result(path):
             words = handle.read().split()
     except FileNotFoundError:
         return "missing", 0
+    if not words:
+        return "missing", 0
     return words[0], int(words[1]) if len(words) > 1 else 0
+
+
+def planted_line(folder, row):
+    """Line of the copy that took the fault, marked if it moved since the draw."""
+    try:
+        with open(os.path.join(folder, "planted.txt")) as handle:
+            place = handle.readline().strip()
+    except FileNotFoundError:
+        return f"{row['file']}:{row['line']}"
+    line = place.rsplit(":", 1)[1]
+    return place + ("" if line == row["line"] else f" (drawn at {row['line']})")
 
 
 def main():
@@ -40,51 +63,53 @@ def main():
 
     rows = read_table(arguments.table)
     baselines = {}
-    for test in sorted({row["test"] for row in rows}):
+    for test in sorted({row["run"] for row in rows}):
         state, seconds = read_result(os.path.join(arguments.dir, f"base_{test}", "result"))
         baselines[test] = state
-        print(f"baseline {test:18} {state:12} {seconds:4} s")
+        print(f"baseline {test:22} {state:12} {seconds:4} s")
 
     # Outcomes
     outcomes = {}
     report = []
     for row in rows:
-        state, seconds = read_result(os.path.join(arguments.dir, row["id"], "result"))
-        if state in ("line-gone", "build-error", "timeout", "missing"):
+        folder = os.path.join(arguments.dir, row["id"])
+        state, seconds = read_result(os.path.join(folder, "result"))
+        if state in ("line-gone", "line-ambiguous", "build-error", "timeout", "no-verdict", "missing"):
             outcome = state
-        elif baselines[row["test"]] != "pass":
+        elif baselines[row["run"]] != "pass":
             outcome = "baseline-failed"
         elif state == "fail":
             outcome = "killed"
         elif state == "equivalent":
             outcome = "equivalent"
-        elif row["waiver"]:
+        elif state == "pass" and row["waiver"]:
             outcome = "waived"
-        else:
+        elif state == "pass":
             outcome = "survived"
+        else:
+            outcome = "missing"
         outcomes[outcome] = outcomes.get(outcome, 0) + 1
-        report.append((row, outcome, seconds))
+        report.append((row, outcome, seconds, planted_line(folder, row)))
 
-    for row, outcome, seconds in report:
-        print(f"{row['id']}  {row['unit']:6} {row['class']:7} {row['test']:16} {outcome:15} {seconds:4} s  "
-              f"{row['file']}:{row['line']}")
+    for row, outcome, seconds, place in report:
+        print(f"{row['id']}  {row['unit']:6} {row['class']:7} {row['run']:22} {outcome:15} {seconds:4} s  {place}")
 
     with open(os.path.join(arguments.dir, "results.tsv"), "w") as handle:
-        handle.write("id\tunit\tclass\ttest\toutcome\tseconds\n")
-        for row, outcome, seconds in report:
-            handle.write(f"{row['id']}\t{row['unit']}\t{row['class']}\t{row['test']}\t{outcome}\t{seconds}\n")
+        handle.write("id\tunit\tclass\tdrawn_test\ttest\toutcome\tseconds\tplace\n")
+        for row, outcome, seconds, place in report:
+            handle.write(f"{row['id']}\t{row['unit']}\t{row['class']}\t{row['test']}\t{row['run']}\t{outcome}\t"
+                         f"{seconds}\t{place}\n")
 
-    waivers = sum(1 for row in rows if row["waiver"])
-    order = ["killed", "survived", "waived", "equivalent", "build-error", "timeout", "line-gone", "baseline-failed",
-             "missing"]
-    counts = ", ".join(f"{outcomes.get(name, 0)} {name}" for name in order if outcomes.get(name) or name in order[:5])
+    counts = ", ".join(f"{outcomes.get(name, 0)} {name}" for name in ORDER
+                       if outcomes.get(name) or name in ORDER[:5])
     print(f"mutants: {len(rows)} rows, {counts}")
 
-    # Anything but a kill or a waiver fails the run
-    bad = sum(count for name, count in outcomes.items() if name not in ("killed", "waived", "equivalent"))
+    # Anything but a kill, a proof or a waiver fails the run
+    waivers = sum(1 for row in rows if row["waiver"])
     if waivers > MAX_WAIVERS:
         print(f"mutants: {waivers} waivers, at most {MAX_WAIVERS} are allowed")
         return 1
+    bad = sum(count for name, count in outcomes.items() if name not in GOOD)
     return 1 if bad else 0
 
 
