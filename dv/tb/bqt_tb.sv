@@ -874,6 +874,7 @@ module bqt_tb;
   `include "bqt_test_pause.svh"
   `include "bqt_test_reset_domains.svh"
   `include "bqt_test_topology.svh"
+  `include "bqt_test_table_edges.svh"
 
   initial begin
     string path;
@@ -920,6 +921,7 @@ module bqt_tb;
       "pause":          test_pause();
       "reset_domains":  test_reset_domains();
       "topology":       test_topology();
+      "table_edges":    test_table_edges();
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
