@@ -51,6 +51,7 @@ TOP_pause_1       := pause 1 +PAUSE_CYCLES=8000
 TOP_reset_domains_1 := reset_domains 1
 TOP_topology_1    := topology 1 +TOPOLOGY_CYCLES=6000
 TOP_table_edges_1 := table_edges 1
+TOP_sched_work_1  := sched_work 1
 
 # Full-length runs outside CI: name, test, seed and plusargs
 LONG_line_rate    := line_rate 1

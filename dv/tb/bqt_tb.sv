@@ -875,6 +875,7 @@ module bqt_tb;
   `include "bqt_test_reset_domains.svh"
   `include "bqt_test_topology.svh"
   `include "bqt_test_table_edges.svh"
+  `include "bqt_test_sched_work.svh"
 
   initial begin
     string path;
@@ -922,6 +923,7 @@ module bqt_tb;
       "reset_domains":  test_reset_domains();
       "topology":       test_topology();
       "table_edges":    test_table_edges();
+      "sched_work":     test_sched_work();
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
