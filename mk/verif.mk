@@ -25,10 +25,12 @@ MUTANT_DIR     := $(BUILD)/mutants
 MUTANT_TIMEOUT ?= 600
 MUTANT_JOBS    ?= $(shell nproc)
 
-# A mutant runs the test of its last catch row, or else its drawn test
+# A mutant runs the test of its last catch row, or else its drawn test, and
+# then the proof of its proof row if it survives
 MUTANT_ROWS    := $(shell awk -F'\t' '/^m[0-9]/ { order[++count] = $$1; test[$$1] = $$7 } \
                     /^catch\t/ { test[$$2] = $$3 } \
                     END { for (i = 1; i <= count; i++) print order[i] "=" test[order[i]] }' $(MUTANT_TABLE))
+$(foreach row,$(shell awk -F'\t' '/^proof\t/ { print $$2 "=" $$3 }' $(MUTANT_TABLE)),$(eval MUTANT_PROOF_$(firstword $(subst =, ,$(row))) := $(lastword $(subst =, ,$(row)))))
 MUTANT_IDS     := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst =, ,$(row))))
 $(foreach row,$(MUTANT_ROWS),$(eval MUTANT_TEST_$(firstword $(subst =, ,$(row))) := $(lastword $(subst =, ,$(row)))))
 MUTANT_TESTS   := $(sort $(foreach id,$(MUTANT_IDS),$(MUTANT_TEST_$(id))))
@@ -46,13 +48,13 @@ mutants:
 	@$(PYTHON) dv/mutants/summary.py --table $(MUTANT_TABLE) --dir $(MUTANT_DIR)
 
 # The test ends at its tenth error, which only shortens a failing run. A
-# survivor with a proof in dv/mutants/equiv/ is then checked with eqy.
+# survivor with a proof row is then checked by its proof.
 $(MUTANT_DIR)/%/result:
 	@$(PYTHON) dv/mutants/plant.py --table $(MUTANT_TABLE) --dir $(@D) $(if $(call mutant_id,$*),--id $(call mutant_id,$*)); \
 	 dv/mutants/run.sh $(@D) $(MUTANT_TIMEOUT) '$(call pass_word,$(call mutant_test,$*))' '$(SIM_FAIL_LINE)' \
 	   '$(call test_command,$(call mutant_test,$*),$(SIM_NO_RUN))' \
 	   '$(call test_command,$(call mutant_test,$*),$(SIM_FAIL_FAST))' \
-	   '$(if $(call mutant_id,$*),$(wildcard $(CURDIR)/dv/mutants/equiv/$(call mutant_id,$*).eqy))'; \
+	   '$(if $(MUTANT_PROOF_$(call mutant_id,$*)),$(CURDIR)/$(MUTANT_PROOF_$(call mutant_id,$*)))'; \
 	 echo "$* $(call mutant_test,$*): $$(cat $@)"
 
 # ============================================================================

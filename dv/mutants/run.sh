@@ -44,11 +44,13 @@ else
   state=no-verdict
 fi
 
-# Equivalence proof of a survivor
+# Equivalence proof of a survivor, by eqy or by a Yosys equivalence script
 if [ $state = pass ] && [ -n "$equivalence" ]; then
-  if eqy -f -d eqy "$equivalence" > eqy.log 2>&1; then
-    state=equivalent
-  fi
+  case "$equivalence" in
+    *.eqy) eqy -f -d eqy "$equivalence" > eqy.log 2>&1 ;;
+    *.ys) yosys -q -l eqy.log -s "$equivalence" > /dev/null 2>&1 ;;
+    *) false ;;
+  esac && state=equivalent
   seconds=$(($(date +%s) - start))
 fi
 echo "$state $seconds" > result

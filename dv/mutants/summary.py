@@ -16,9 +16,10 @@ ORDER = ["killed", "equivalent", "waived", "survived", "line-gone", "line-ambigu
 
 
 def read_table(path):
-    """Drawn rows in order, each with the test that make mutants runs."""
+    """Drawn rows in order, each with the test that make mutants runs and its proof."""
     rows = []
     catches = {}
+    proofs = {}
     with open(path) as handle:
         for entry in handle:
             fields = entry.rstrip("\n").split("\t")
@@ -27,9 +28,13 @@ def read_table(path):
             if fields[0] == "catch":
                 catches[fields[1]] = fields[2]
                 continue
+            if fields[0] == "proof":
+                proofs[fields[1]] = fields[2]
+                continue
             rows.append(dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields)))))
     for row in rows:
         row["run"] = catches.get(row["id"], row["test"])
+        row["proof"] = proofs.get(row["id"], "")
     return rows
 
 
@@ -92,7 +97,8 @@ def main():
         report.append((row, outcome, seconds, planted_line(folder, row)))
 
     for row, outcome, seconds, place in report:
-        print(f"{row['id']}  {row['unit']:6} {row['class']:7} {row['run']:22} {outcome:15} {seconds:4} s  {place}")
+        proof = f"  by {os.path.basename(row['proof'])}" if outcome == "equivalent" else ""
+        print(f"{row['id']}  {row['unit']:6} {row['class']:7} {row['run']:22} {outcome:15} {seconds:4} s  {place}{proof}")
 
     with open(os.path.join(arguments.dir, "results.tsv"), "w") as handle:
         handle.write("id\tunit\tclass\tdrawn_test\ttest\toutcome\tseconds\tplace\n")
