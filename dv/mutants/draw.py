@@ -498,7 +498,8 @@ def read_table(path):
             if entry.startswith("#") or not entry.strip():
                 continue
             fields = entry.rstrip("\n").split("\t")
-            if fields[0] == "id":
+            # Catch and proof rows name drawn rows and are not draws
+            if not re.fullmatch(r"m\d+", fields[0]):
                 continue
             rows.append(dict(zip(TABLE_COLUMNS, fields + [""] * (len(TABLE_COLUMNS) - len(fields)))))
     return rows
