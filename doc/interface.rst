@@ -496,6 +496,53 @@ A site whose service vector has gone stale (for example after a topology
 change) can cost a decision, which is counted in VMISS. In a steady
 configuration no decision is lost.
 
+6.6 Service bound
+-----------------
+
+A backlogged service is served within a bound set by the quanta of its site
+and port. The bound B counts the bytes (frame lengths, without OVERHEAD) of
+the other scheduled frames that start on the port between two frames of the
+service, or before its first frame once it is backlogged. Express frames are
+not counted. The symbols are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Symbol
+     - Meaning
+   * - M
+     - Largest frame length queued under the port
+   * - Q(x)
+     - Quantum of node x in bytes, where a quantum of zero acts as one
+   * - v, s, p
+     - The service, its site and its port
+   * - r
+     - floor((M - 1) / Q(v)) + 1, the rounds of its site for which v can be
+       passed over with a deficit at or below zero, plus one
+   * - G
+     - r x sum over the other services u of s of (Q(u) + M - 1)
+   * - T
+     - ceil((G + M) / Q(s))
+   * - B
+     - G + T x sum over the other sites t of p of (Q(t) + M - 1)
+
+A child starts each turn with a deficit of at most its quantum and ends it
+less than one frame below zero, so it sends at most Q + M - 1 bytes a turn.
+Between two frames of v, each other service of s takes at most r turns and
+s sends only their frames, at most G bytes. Site s sends more than
+n x Q(s) - M bytes in n whole turns, so at most T - 1 whole turns of s fall
+between the two frames of v, and every other site of p takes at most T turns
+in that time.
+
+The bound holds while no site or service of the port has a CIR rate, no PIR
+bucket among them is negative, and the priority of the service is not
+paused. A deficit starts at 9,216 after reset, and keeps the previous quantum
+after a quantum write, until the node's next turn ends or the node becomes
+empty. Until then, the deficit it holds takes the place of Q in the sums
+for that node. With 16 sites a port, four services a site and every quantum and M at
+64 bytes, B is 381 + 7 x 15 x 127 = 13,716 bytes.
+
 7. Shaping
 ==========
 

@@ -2588,6 +2588,60 @@ double bqt_model_fluid_node(int node)
 }
 
 // ============================================================================
+// Service bound
+// ============================================================================
+
+// Largest count of bytes of other scheduled frames that the port of service
+// v can start between two frames of v, or before the first, while v is
+// backlogged (specification section 6.6). Zero quanta act as one byte.
+static long long quantum_of(uint32_t value)
+{
+  return value ? (long long)value : 1;
+}
+
+long long bqt_model_service_bound(int v, int max_frame)
+{
+  long long m       = max_frame > 0 ? max_frame : 1;
+  long long siblings = 0;
+  long long others   = 0;
+  long long rounds;
+  long long turns;
+  long long q_site;
+  int       site;
+  int       port;
+  int       first;
+  int       last;
+  int       u;
+  int       s;
+
+  if (v < 0 || v >= num_services) return -1;
+  if (topology_dirty) topology_update();
+  site = (int)(cfg.service_parent[v] & 0xFF);
+  if (site >= num_sites) return -1;
+  port = queue_port(8 * v);
+  if (port < 0) return -1;
+
+  // Site stream: every sibling takes at most one turn per round of v
+  first = (int)(cfg.site_services[site] & 0x3FF);
+  last  = (int)((cfg.site_services[site] >> 16) & 0x3FF);
+  for (u = first; u <= last && u < num_services; u++) {
+    if (u != v) siblings += quantum_of(cfg.service_quantum[u]) + m - 1;
+  }
+  rounds   = (m - 1) / quantum_of(cfg.service_quantum[v]) + 1;
+  siblings *= rounds;
+
+  // Port stream: other sites take one turn per turn of the site
+  first = (int)(cfg.port_sites[port] & 0xFF);
+  last  = (int)((cfg.port_sites[port] >> 8) & 0xFF);
+  for (s = first; s <= last && s < num_sites; s++) {
+    if (s != site) others += quantum_of(cfg.site_quantum[s]) + m - 1;
+  }
+  q_site = quantum_of(cfg.site_quantum[site]);
+  turns  = (siblings + m + q_site - 1) / q_site;
+  return siblings + turns * others;
+}
+
+// ============================================================================
 // Frame check sequence
 // ============================================================================
 

@@ -874,6 +874,8 @@ module bqt_tb;
   `include "bqt_test_pause.svh"
   `include "bqt_test_reset_domains.svh"
   `include "bqt_test_topology.svh"
+  `include "bqt_test_pause_toggle.svh"
+  `include "bqt_test_express_disabled.svh"
 
   initial begin
     string path;
@@ -920,6 +922,8 @@ module bqt_tb;
       "pause":          test_pause();
       "reset_domains":  test_reset_domains();
       "topology":       test_topology();
+      "pause_toggle":   test_pause_toggle();
+      "express_disabled": test_express_disabled();
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 

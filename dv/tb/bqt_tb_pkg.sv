@@ -45,6 +45,7 @@ package bqt_tb_pkg;
   import "DPI-C" function void bqt_model_fluid_solve();
   import "DPI-C" function real bqt_model_fluid_queue(input int queue_index);
   import "DPI-C" function real bqt_model_fluid_node(input int node);
+  import "DPI-C" function longint bqt_model_service_bound(input int service, input int max_frame);
   import "DPI-C" function void bqt_crc_begin();
   import "DPI-C" function void bqt_crc_beat(input bit [511:0] data, input int bytes);
   import "DPI-C" function int bqt_crc_end();

@@ -15,6 +15,7 @@ localparam int SITE_NODE      = PORTS;
 localparam int SERVICE_NODE   = PORTS + SITES;
 localparam int FAST_MBPS      = 46000;
 localparam real CYCLES_PER_US = 360.0;
+localparam int FEED_ALTERNATE = -1;
 
 typedef string text_list_t[$];
 
@@ -24,6 +25,7 @@ bit        track_data;
 int        track_queue[int];
 int        track_cells[int];
 int        track_port[int];
+int        track_length[int];
 bqt_frame  track_frame[int];
 int        track_gone_port[int];
 int        track_last_tag[int];
@@ -53,6 +55,22 @@ bit        sop_watch;
 int        sop_watch_port;
 longint    sop_cycle_log[$];
 int        sop_prio_log[$];
+
+// Service bound: the port's scheduled bytes at each service's last start,
+// and whether the service has stayed backlogged since
+localparam int BOUND_WAITING = 4;
+
+bit        bound_on;
+longint    bound_limit[SERVICES];
+longint    bound_mark[SERVICES];
+bit        bound_valid[SERVICES];
+longint    bound_worst[SERVICES];
+int        bound_checked;
+int        bound_misses;
+int        bound_held[QUEUES];
+longint    port_started[PORTS];
+bit        ingress_open;
+int        ingress_qid;
 
 // ==========================================================================
 // Feeder state
@@ -154,6 +172,7 @@ task automatic track_send(input bqt_frame f, input int in_port, input int queue,
   track_queue[f.tag] = queue;
   track_cells[f.tag] = f.beats();
   track_port[f.tag]  = port_of_queue(queue);
+  track_length[f.tag] = f.length;
   if (track_data) track_frame[f.tag] = f;
   track_sent++;
   send(f, in_port, queue, prio, color);
@@ -163,6 +182,7 @@ task automatic track_clear();
   track_queue.delete();
   track_cells.delete();
   track_port.delete();
+  track_length.delete();
   track_frame.delete();
   track_gone_port.delete();
   track_last_tag.delete();
@@ -192,7 +212,46 @@ task automatic track_sop(input int port);
     sop_cycle_log.push_back(cycle);
     sop_prio_log.push_back(open_prio[port]);
   end
+  if (queue >= 0 && queue < QUEUES) bound_start(port, queue, track_length[tag]);
 endtask
+
+// A queue holds a frame while more of its frames are admitted and not yet
+// started than the port can hold as waiting descriptors. That count only
+// grows between two starts of the queue, so one test at a start covers the
+// whole gap up to the next one.
+function automatic bit bound_backlogged(input int queue);
+  return bound_held[queue] > BOUND_WAITING;
+endfunction
+
+task automatic bound_start(input int port, input int queue, input int length);
+  int     service = queue / 8;
+  longint gap     = port_started[port] - bound_mark[service];
+  bound_held[queue]--;
+  if (bound_on && bound_limit[service] > 0) begin
+    if (bound_valid[service]) begin
+      bound_checked++;
+      if (gap > bound_worst[service]) bound_worst[service] = gap;
+      if (gap > bound_limit[service]) begin
+        bound_misses++;
+        if (bound_misses <= 5) begin
+          tb_error($sformatf("service %0d of port %0d waited %0d bytes of its port's traffic, bound %0d",
+                             service, port, gap, bound_limit[service]));
+        end
+      end
+    end
+    bound_mark[service]  = port_started[port] + longint'(length);
+    bound_valid[service] = bound_backlogged(queue);
+  end
+  port_started[port] += longint'(length);
+endtask
+
+always @(posedge clk) begin
+  if (rst_n && s_axis_tvalid && s_axis_tready) begin
+    if (!ingress_open) ingress_qid = int'(s_axis_tuser[13:0]);
+    ingress_open = !s_axis_tlast;
+    if (s_axis_tlast && ingress_qid < QUEUES) bound_held[ingress_qid]++;
+  end
+end
 
 task automatic track_beat(input int port, input int bytes);
   int queue = open_queue[port];
@@ -273,7 +332,9 @@ end
 
 task automatic feed_one(input int queue);
   int       length = feed_length.exists(queue) ? feed_length[queue] : feed_size;
-  bqt_frame f      = make_frame(length, feed_longest);
+  bqt_frame f;
+  if (length == FEED_ALTERNATE) length = 64 + (queue_fed[queue < QUEUES ? queue : 0] + queue / 8) % 2;
+  f = make_frame(length, feed_longest);
   feed_outstanding[port_of_queue(queue)] += f.beats();
   if (queue < QUEUES) queue_fed[queue]++;
   track_send(f, queue % PORTS, queue, 0, 0);
@@ -394,11 +455,58 @@ task automatic line_rate_ports(input string mix);
   end
 endtask
 
+// Quanta of every site and service, written only when they change
+int line_quantum = 9216;
+int line_quantum_forced;
+int line_depth_forced = -1;
+
+task automatic line_rate_quanta(input int quantum);
+  if (quantum == line_quantum) return;
+  for (int s = 0; s < SITES; s++) reg_write(SCH_SITE_QUANT + 4 * s, quantum);
+  for (int v = 0; v < SERVICES; v++) reg_write(SCH_SVC_QUANT + 4 * v, quantum);
+  line_quantum = quantum;
+endtask
+
+// One frame through every service and a drain, so that every node has
+// emptied since its quantum was written and its deficit is at most the quantum
+task automatic line_rate_prime();
+  for (int p = 0; p < PORTS; p++) begin
+    for (int i = 0; i < feed_port_queues[p].size(); i++) begin
+      int queue = feed_port_queues[p][i];
+      track_send(make_frame(64), queue % PORTS, queue, 0, 0);
+    end
+  end
+  fast_drain();
+endtask
+
+function automatic int largest_frame(input int length);
+  int largest = 0;
+  if (length == FEED_ALTERNATE) return 65;
+  if (length > 0) return length;
+  if (sized_frames.size() == 0) index_library();
+  foreach (sized_frames[size]) if (size <= feed_longest && size > largest) largest = size;
+  return largest;
+endfunction
+
+// Backlog of every service at small sizes, for the service bound
+function automatic int bound_depth(input int length);
+  if (length == 64) return BOUND_WAITING + 3;
+  if (length == FEED_ALTERNATE || length == 65) return BOUND_WAITING + 2;
+  return 0;
+endfunction
+
 task automatic line_rate_point(input string mix, input int length, input longint window,
                                input int settle);
-  string  name = $sformatf("%s %s", mix, length == 0 ? "mixed" : $sformatf("%0d B", length));
-  real    mean = library_mean(length);
+  string  name = $sformatf("%s %s", mix, length == 0 ? "mixed" :
+                           length == FEED_ALTERNATE ? "64/65 B" : $sformatf("%0d B", length));
+  real    mean = length == FEED_ALTERNATE ? 64.5 : library_mean(length);
   int     cells = int'($ceil(mean / 64.0));
+  int     largest = largest_frame(length);
+  int     depth = line_depth_forced >= 0 ? line_depth_forced : bound_depth(length);
+  longint bound_most = 0;
+  longint bound_least = 0;
+  longint bound_seen = 0;
+  int     bound_open = 0;
   int     total_target = 0;
   longint start_bytes[PORTS];
   longint start_frames[PORTS];
@@ -419,6 +527,11 @@ task automatic line_rate_point(input string mix, input int length, input longint
   line_rate_ports(mix);
   feed_reset();
   feed_size = length;
+  track_on  = 1;
+  for (int q = 0; q < QUEUES; q++) begin
+    if (bound_held[q] != 0) tb_error($sformatf("line_rate: queue %0d counted %0d frames at rest", q, bound_held[q]));
+    bound_held[q] = 0;
+  end
 
   // One queue in every service of every active port
   for (int v = 0; v < SERVICES; v++) begin
@@ -444,8 +557,34 @@ task automatic line_rate_point(input string mix, input int length, input longint
     if (total_target > 9000) feed_target[p] = int'(real'(feed_target[p]) * 9000.0 / real'(total_target));
   end
 
+  // Quanta at the largest frame, deficits settled, and at small sizes every
+  // service kept backlogged in place of the per-port targets
+  line_rate_quanta(line_quantum_forced > 0 ? line_quantum_forced : largest);
+  line_rate_prime();
+  if (depth > 0) begin
+    for (int p = 0; p < PORTS; p++) begin
+      feed_target[p] = 0;
+      foreach (feed_port_queues[p][i]) feed_depth[feed_port_queues[p][i]] = depth;
+    end
+  end
+
   feed_start();
   repeat (settle) @(posedge clk);
+
+  // Service bound from the model, marked from the window's start
+  bound_checked = 0;
+  bound_misses  = 0;
+  for (int v = 0; v < SERVICES; v++) begin
+    int queue = 8 * v + 2 + v % 6;
+    int port  = port_of_queue(queue);
+    bound_limit[v] = 0;
+    bound_worst[v] = 0;
+    if (depth == 0 || line_mbps[port] == 0) continue;
+    bound_limit[v] = bqt_model_service_bound(v, largest);
+    bound_mark[v]  = port_started[port];
+    bound_valid[v] = bound_backlogged(queue);
+  end
+  bound_on = depth > 0;
 
   // Window
   for (int p = 0; p < PORTS; p++) begin
@@ -461,6 +600,34 @@ task automatic line_rate_point(input string mix, input int length, input longint
   end
   start_drops = drops_total();
   repeat (window) @(posedge clk);
+  bound_on = 0;
+
+  // A service still waiting at the end counts as an open gap
+  if (depth > 0) begin
+    int dry = 0;
+    for (int v = 0; v < SERVICES; v++) begin
+      int     port = port_of_queue(8 * v + 2 + v % 6);
+      longint gap;
+      if (bound_limit[v] <= 0) continue;
+      gap = port_started[port] - bound_mark[v];
+      if (bound_valid[v] && gap > bound_worst[v]) bound_worst[v] = gap;
+      if (bound_valid[v] && gap > bound_limit[v]) begin
+        bound_open++;
+        if (bound_open <= 5) begin
+          tb_error($sformatf("line_rate %s: service %0d of port %0d sent nothing while its port sent %0d bytes, bound %0d",
+                             name, v, port, gap, bound_limit[v]));
+        end
+      end
+      if (bound_least == 0 || bound_limit[v] < bound_least) bound_least = bound_limit[v];
+      if (bound_limit[v] > bound_most) bound_most = bound_limit[v];
+      if (bound_worst[v] > bound_seen) bound_seen = bound_worst[v];
+    end
+    for (int v = 0; v < SERVICES; v++) if (bound_limit[v] > 0 && bound_held[8 * v + 2 + v % 6] == 0) dry++;
+    $display("[%0d] line_rate %s: service bound %0d to %0d bytes, %0d gaps checked, longest %0d bytes, %0d beyond the bound, %0d open beyond it, %0d frames upstream, %0d services without a frame",
+             cycle, name, bound_least, bound_most, bound_checked, bound_seen, bound_misses, bound_open,
+             upstream_frames(), dry);
+    if (bound_checked == 0) tb_error($sformatf("line_rate %s: no service gap could be checked", name));
+  end
 
   for (int p = 0; p < PORTS; p++) begin
     real bytes;
@@ -479,7 +646,7 @@ task automatic line_rate_point(input string mix, input int length, input longint
                          name, window, p));
     end
     total_pps += pps;
-    if (length != 0) expected_pps += real'(line_mbps[p]) * 1.0e6 / (real'(length + WIRE_GAP) * 8.0);
+    if (length != 0) expected_pps += real'(line_mbps[p]) * 1.0e6 / ((mean + real'(WIRE_GAP)) * 8.0);
     $display("[%0d] line_rate %s: port %2d %7.3f Gb/s of %7.3f (ratio %.5f), egress %7.3f Gb/s, %7.3f Mpps",
              cycle, name, p, gbps_of(bytes, window), real'(line_mbps[p]) / 1000.0, ratio,
              gbps_of(real'(port_bytes_out[p] - start_out[p]), window), pps / 1.0e6);
@@ -535,7 +702,7 @@ task automatic line_rate_point(input string mix, input int length, input longint
 endtask
 
 task automatic test_line_rate();
-  string      sizes_text = "64,65,1518,mixed";
+  string      sizes_text = "64,65,1518,9216,mixed,alternate";
   string      mixes_text = "quad,mix16";
   longint     window     = 200_000;
   int         settle     = 20_000;
@@ -546,10 +713,12 @@ task automatic test_line_rate();
   void'($value$plusargs("LR_MIXES=%s", mixes_text));
   void'($value$plusargs("LR_WINDOW=%d", window));
   void'($value$plusargs("LR_SETTLE=%d", settle));
+  void'($value$plusargs("LR_QUANTUM=%d", line_quantum_forced));
+  void'($value$plusargs("LR_DEPTH=%d", line_depth_forced));
   sizes = split_list(sizes_text);
   mixes = split_list(mixes_text);
-  if (max_cycles < longint'(sizes.size() * mixes.size()) * (window + settle + 60_000) + 200_000) begin
-    max_cycles = longint'(sizes.size() * mixes.size()) * (window + settle + 60_000) + 200_000;
+  if (max_cycles < longint'(sizes.size() * mixes.size()) * (window + settle + 120_000) + 200_000) begin
+    max_cycles = longint'(sizes.size() * mixes.size()) * (window + settle + 120_000) + 200_000;
   end
   $display("line_rate: sizes %s, mixes %s, window %0d cycles, settle %0d", sizes_text, mixes_text,
            window, settle);
@@ -557,7 +726,8 @@ task automatic test_line_rate();
   topology_defaults();
   foreach (mixes[m]) begin
     foreach (sizes[s]) begin
-      line_rate_point(mixes[m], sizes[s] == "mixed" ? 0 : sizes[s].atoi(), window, settle);
+      line_rate_point(mixes[m], sizes[s] == "mixed" ? 0 : sizes[s] == "alternate" ? FEED_ALTERNATE :
+                      sizes[s].atoi(), window, settle);
     end
   end
 

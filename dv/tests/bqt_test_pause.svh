@@ -7,9 +7,14 @@ localparam int PAUSE_PORT  = 0;
 localparam int OTHER_PORT  = 1;
 localparam int PAUSE_GRANT = 3;
 
+localparam int PAUSE_SERVICES = 64;
+localparam int PAUSE_LONGEST  = 192;
+localparam int PAUSE_QUANTUM  = 192;
+
 int  pause_latency;
 real pause_rates[NUM_PRIOS];
 real pause_other_rate;
+int  pause_cycles;
 
 // Per-priority rates of the paused port and the rate of the other port
 task automatic pause_measure(input string step, input int cycles);
@@ -25,6 +30,7 @@ task automatic pause_measure(input string step, input int cycles);
     pause_rates[c] = gbps_of(real'(prio_bytes[PAUSE_PORT][c] - start[c]), cycles);
     line = {line, $sformatf(" %6.3f", pause_rates[c])};
   end
+  pause_cycles     = cycles;
   port_rate        = gbps_of(real'(wire_bytes[PAUSE_PORT] - start_wire), cycles);
   pause_other_rate = gbps_of(real'(wire_bytes[OTHER_PORT] - other_wire), cycles);
   $display("[%0d] pause %s: priorities 0 to 7 at%s Gb/s, port %0d wire %6.3f, port %0d wire %6.3f",
@@ -143,29 +149,53 @@ task automatic pause_free(input bit [NUM_PRIOS-1:0] mask, input int cycles);
   end
 endtask
 
-// Priorities released from pause must resume when nothing else outranks them
-task automatic pause_expect_resumed(input bit [NUM_PRIOS-1:0] expected);
-  for (int c = 0; c < NUM_PRIOS; c++) begin
-    if (expected[c] && pause_rates[c] == 0.0) tb_error($sformatf("pause: priority %0d did not resume", c));
-  end
-endtask
-
-// Unpaused priorities keep at least their rate when others pause
-task automatic pause_expect_kept(input real earlier[NUM_PRIOS], input bit [NUM_PRIOS-1:0] mask);
-  for (int c = 0; c < NUM_PRIOS; c++) begin
-    if (!mask[c] && pause_rates[c] < 0.98 * earlier[c]) begin
-      tb_error($sformatf("pause: unpaused priority %0d fell from %.3f to %.3f Gb/s", c, earlier[c],
-                         pause_rates[c]));
+// Per-priority rates of the paused port from the fluid computation, with
+// the queues of paused priorities taken out
+function automatic void pause_fluid(input bit [NUM_PRIOS-1:0] mask, output real fluid[NUM_PRIOS]);
+  real mean = library_mean(0, PAUSE_LONGEST);
+  for (int c = 0; c < NUM_PRIOS; c++) fluid[c] = 0;
+  bqt_shares_clear();
+  for (int p = 0; p < PORTS; p++) bqt_shares_port(p, 0.0, overhead_of[p]);
+  bqt_shares_port(PAUSE_PORT, bytes_per_cycle(mac_mbps[PAUSE_PORT]), overhead_of[PAUSE_PORT]);
+  for (int v = 0; v < PAUSE_SERVICES; v++) begin
+    for (int k = 0; k < 8; k++) begin
+      bqt_shares_queue(8 * v + k, PAUSE_QUANTUM, mean, mask[prio_of_index[k]] ? 0.0 : -1.0);
     end
-    if (mask[c] && pause_rates[c] != 0.0) begin
-      tb_error($sformatf("pause: paused priority %0d still at %.3f Gb/s", c, pause_rates[c]));
+  end
+  bqt_shares_solve();
+  for (int v = 0; v < PAUSE_SERVICES; v++) begin
+    for (int k = 0; k < 8; k++) fluid[prio_of_index[k]] += bqt_shares_rate(SHARES_QUEUE, 8 * v + k);
+  end
+endfunction
+
+// Measured rates against the fluid ones. A DWRR queue can be ahead of or
+// behind its share by its quantum plus one frame at each end of the
+// interval, so twice that much per service is allowed beside the 2%. With
+// 64 services this is more than a priority's share in a short interval, and
+// the shares themselves are checked by the shaping test. A priority that the
+// computation gives nothing must send nothing, apart from the frames that
+// its descriptor FIFO held when the interval began.
+task automatic pause_expect_model(input string step, input bit [NUM_PRIOS-1:0] mask);
+  real    fluid[NUM_PRIOS];
+  longint waiting = 4 * PAUSE_LONGEST;
+  pause_fluid(mask, fluid);
+  for (int c = 0; c < NUM_PRIOS; c++) begin
+    real expected = gbps_of(fluid[c] * real'(pause_cycles), pause_cycles);
+    real slack    = c >= 2 ? real'(2 * PAUSE_SERVICES * (PAUSE_QUANTUM + PAUSE_LONGEST + overhead_of[PAUSE_PORT])) : 0.0;
+    real limit    = 0.02 * expected + gbps_of(slack, pause_cycles);
+    real error    = pause_rates[c] - expected;
+    if (fluid[c] == 0.0) limit = gbps_of(real'(waiting), pause_cycles);
+    $display("[%0d] pause %s: priority %0d at %6.3f Gb/s, fluid %6.3f, allowed deviation %6.3f", cycle,
+             step, c, pause_rates[c], expected, limit);
+    if ((error < 0 ? -error : error) > limit) begin
+      tb_error($sformatf("pause %s: priority %0d at %.3f Gb/s, fluid %.3f", step, c, pause_rates[c],
+                         expected));
     end
   end
 endtask
 
 task automatic test_pause();
   int  measure = 20_000;
-  real previous[NUM_PRIOS];
 
   void'($value$plusargs("PAUSE_CYCLES=%d", measure));
   topology_defaults();
@@ -175,46 +205,56 @@ task automatic test_pause();
   enable_port(PAUSE_PORT, 25000);
   enable_port(OTHER_PORT, 10000);
   feed_longest = 192;
-  for (int v = 0; v < 64; v++) begin
+  for (int v = 0; v < PAUSE_SERVICES; v++) begin
+    for (int k = 2; k < 8; k++) reg_write(SCH_QUEUE_QUANT + 4 * (8 * v + k), PAUSE_QUANTUM);
+  end
+  feed_longest = PAUSE_LONGEST;
+  for (int v = 0; v < PAUSE_SERVICES; v++) begin
     for (int k = 0; k < 8; k++) feed_depth[8*v+k] = 4;
   end
   for (int v = 64; v < 80; v++) feed_depth[8*v+2] = 4;
   feed_start();
   repeat (10_000) @(posedge clk);
 
-  // Nothing paused
+  // Nothing paused: strict queue 0 of every service takes the port
   pause_measure("none paused", measure);
-  if (pause_rates[0] == 0.0) tb_error("pause: priority 0 carries nothing before any pause");
+  pause_expect_model("none paused", 8'h00);
+
+  // Queue 0 paused: strict queue 1 takes the port
+  pause_latency = 0;
+  pause_gated(8'h01, 2000);
+  pause_measure("0 paused", measure);
+  pause_expect_model("0 paused", 8'h01);
 
   // Strict queues paused: DWRR priorities 2 to 7 share the port
-  pause_latency = 0;
   pause_gated(8'h03, 2000);
   pause_gated(8'h00, 2000);
   pause_gated(8'h03, 2000);
   pause_measure("0 and 1 paused", measure);
-  pause_expect_kept('{0, 0, 0, 0, 0, 0, 0, 0}, 8'h03);
-  pause_expect_resumed(8'hFC);
-  previous = pause_rates;
+  pause_expect_model("0 and 1 paused", 8'h03);
 
   // Three more priorities paused in mid-traffic
   pause_free(8'h1F, measure);
   pause_measure("0 to 4 paused", measure);
-  pause_expect_kept(previous, 8'h1F);
+  pause_expect_model("0 to 4 paused", 8'h1F);
 
   // Released again in mid-traffic
   pause_free(8'h03, measure);
   pause_measure("0 and 1 paused again", measure);
-  pause_expect_resumed(8'hFC);
+  pause_expect_model("0 and 1 paused again", 8'h03);
 
   // Every priority paused with credits held: the port must go silent
   pause_gated(8'hFF, measure);
   pause_measure("all paused", measure);
-  pause_expect_kept('{0, 0, 0, 0, 0, 0, 0, 0}, 8'hFF);
+  pause_expect_model("all paused", 8'hFF);
 
-  // Release all
+  // Release all, then the strict queues again
   pause_free(8'h00, measure);
   pause_measure("released", measure);
-  pause_expect_resumed(8'hFF);
+  pause_expect_model("released", 8'h00);
+  pause_free(8'h03, measure);
+  pause_measure("0 and 1 paused after release", measure);
+  pause_expect_model("0 and 1 paused after release", 8'h03);
 
   feed_stop();
   sample_touched_queues(32);

@@ -251,6 +251,9 @@ endtask
 
 int shape_share_sites[$];
 int shape_info_sites[$];
+int shape_coarse_checked;
+int shape_strict[$];
+int shape_starved[$];
 int shape_share_services[$];
 int shape_share_queues[$];
 
@@ -312,12 +315,30 @@ task automatic shape_interval_end(input string phase, input int shaped[$]);
                 bqt_shares_rate(SHARES_SITE, s), 0.02, 1'b1);
   end
 
-  // Site 16 carries 1518-byte frames, so its DWRR turns are too coarse for
-  // 2% over one interval and the split with site 17 is only reported
+  // A turn of site 16 can end up to one 1518-byte frame past its quantum,
+  // which is about 4% of its bytes in a 72,000-cycle interval, so the split
+  // with site 17 is checked only over the longer intervals of the full run
   foreach (shape_info_sites[i]) begin
     int s = shape_info_sites[i];
     check_share($sformatf("site %0d", s), node_measured(SITE_NODE + s),
-                bqt_shares_rate(SHARES_SITE, s), 0.02, 1'b0);
+                bqt_shares_rate(SHARES_SITE, s), 0.02, shape_coarse_checked != 0);
+  end
+
+  // A backlogged strict-priority queue takes all that its service's shapers
+  // allow, so the service's DWRR queues send nothing
+  foreach (shape_strict[i]) begin
+    int q = shape_strict[i];
+    check_share($sformatf("strict queue %0d", q), queue_measured(q), bqt_shares_rate(SHARES_QUEUE, q),
+                0.02, 1'b1);
+  end
+  foreach (shape_starved[i]) begin
+    int  q    = shape_starved[i];
+    real sent = real'(queue_bytes[q] - shape_queue_start[q]);
+    $display("[%0d] shaping: queue %0d below a strict queue sent %0.0f bytes, fluid %.3f Gb/s", cycle, q,
+             sent, to_gbps(bqt_shares_rate(SHARES_QUEUE, q)));
+    if (sent != 0.0 || bqt_shares_rate(SHARES_QUEUE, q) != 0.0) begin
+      tb_error($sformatf("shaping: queue %0d sent %0.0f bytes beside a backlogged strict queue", q, sent));
+    end
   end
 
   // Service level
@@ -356,6 +377,7 @@ task automatic test_shaping();
 
   void'($value$plusargs("SHAPE_SPAN=%d", span));
   void'($value$plusargs("SHAPE_SETTLE=%d", settle));
+  shape_coarse_checked = $test$plusargs("SHAPE_COARSE");
   max_cycles = max_cycles > 2 * span + 3 * settle + 200_000 ? max_cycles :
                2 * span + 3 * settle + 200_000;
   topology_defaults();
@@ -420,13 +442,25 @@ task automatic test_shaping();
   shape_share_services.push_back(132);
   shape_share_services.push_back(133);
 
+  // Port 2: a shaped service with a backlogged strict queue above its DWRR
+  // queues
+  shape_set(SERVICE_NODE + 134, 1'b0, 0.5, MAX_FRAME + 20);
+  service_quantum(134, 128);
+  shape_backlog(8 * 134, 64, 8);
+  shape_strict.push_back(8 * 134);
+  for (int k = 2; k < 8; k++) begin
+    queue_quantum(8 * 134 + k, 128);
+    shape_backlog(8 * 134 + k, 64, 4);
+    shape_starved.push_back(8 * 134 + k);
+  end
+
   // Shaped nodes and their rates before any rewrite
-  shaped = {0, SITE_NODE + 0, SITE_NODE + 1, SERVICE_NODE + 64, SERVICE_NODE + 65};
+  shaped = {0, SITE_NODE + 0, SITE_NODE + 1, SERVICE_NODE + 64, SERVICE_NODE + 65, SERVICE_NODE + 134};
   foreach (shaped[i]) begin
     shape_tracked.push_back(shaped[i]);
     shape_rate_before[shaped[i]] = register_rate(shape_pir[shaped[i]]);
-    shape_largest[shaped[i]]     = shaped[i] == SITE_NODE + 1 || shaped[i] == SERVICE_NODE + 65 ?
-                                   64 : 1518;
+    shape_largest[shaped[i]]     = shaped[i] == SITE_NODE + 1 || shaped[i] == SERVICE_NODE + 65 ||
+                                   shaped[i] == SERVICE_NODE + 134 ? 64 : 1518;
   end
 
   // Traffic, 1 Gb/s of 1518-byte express frames on port 0
