@@ -443,25 +443,26 @@ ranges and parents must agree (section 12).
 6.2 Eligibility
 ---------------
 
-A queue is eligible when it holds a frame, its priority is not paused on its
-port and the port's descriptor FIFO for that priority has room. Each port has
-one such FIFO per priority, of depth 2. A service or site is in its committed
-state when its CIR and PIR buckets are both non-negative and its CIR rate is
-not zero, and in its excess state when only its PIR bucket is non-negative and
-its PIR rate is not zero. A node with a negative PIR bucket is not eligible.
+A queue is eligible when it holds a frame and its priority is not paused for
+the decision (section 6.4). A service or site is in its committed state when
+its CIR and PIR buckets are both non-negative and its CIR rate is not zero, and
+in its excess state when only its PIR bucket is non-negative and its PIR rate
+is not zero. A node with a negative PIR bucket is not eligible. A service or
+site with no eligible queue below it is not eligible. Room in the descriptor
+FIFOs is not an eligibility term at any level.
 
 6.3 Policies
 ------------
 
 A service serves its queues 0 and 1 by strict priority, queue 0 first, and
-queues 2 to 7 by DWRR with a per-queue quantum.
+queues 2 to 7 by DWRR with a per-queue quantum. A backlogged strict-priority
+queue whose priority is not paused therefore takes all the bandwidth that the
+shapers of its service, site and port allow, and the DWRR queues of the service
+get none of it.
 
 A site serves its services, and a port its sites, as follows. Children in their
 committed state are served first, in round robin. Children in their excess
-state are then served by DWRR with a per-node quantum. A port is ready when it
-is enabled, has eligible work and its PIR bucket is non-negative. Ready ports
-whose CIR bucket is non-negative are served first, then the other ready ports,
-each group in round robin.
+state are then served by DWRR with a per-node quantum.
 
 DWRR works on a signed deficit per child. The child at the DWRR pointer is
 served while its deficit is positive. Each frame it sends in its excess state
@@ -477,20 +478,85 @@ length. Smaller quanta give the same shares at a lower decision rate.
 Frames picked in a node's committed state are not charged to its deficit, so
 committed traffic does not use up the node's share of the excess.
 
+Each port has one descriptor FIFO per egress priority, of depth D. A decision's
+descriptor waits in the FIFO of its port and priority from the decision's
+commit until its frame starts (section 5.3). For readiness a frame of n bytes
+counts as max(1, ceil(n / 64)) cells. The values are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - Value
+     - Meaning
+   * - D
+     - 4
+     - Descriptor FIFO depth per port and priority
+   * - K
+     - 2
+     - Waiting descriptors in unpaused priorities below which a port is ready
+   * - L
+     - 4
+     - Waiting cells in unpaused priorities below which a port is ready
+   * - H
+     - 16 cycles
+     - Urgency horizon
+   * - W
+     - 256 cycles
+     - Rate window
+
+A port is ready when all of the following hold:
+
+- the port is enabled (PORT_CTRL.enable) and its PIR bucket is not negative;
+- one of its queues is eligible under the port's current ``pfc_pause``;
+- no decision of the port is in flight, which is the case from the slot in
+  which the port is picked to the slot in which that decision commits;
+- the descriptors waiting in its priorities that are not paused number fewer
+  than K, and hold fewer than L cells.
+
+The test sees the port's previous decision as done, with its descriptor
+waiting, its charge taken from the port PIR bucket and its queue popped. Because a priority that is not paused holds fewer than K descriptors
+when a decision starts and only that decision can add to it, a commit always
+finds room in its FIFO. A commit that finds its FIFO full is a design error.
+
+The rate r of a port is the number of ``credit_return`` pulses it received in
+the latest complete window of W cycles (windows start at the end of the reset
+sweep). A ready port is urgent when the cells c waiting in its unpaused
+priorities would be sent in fewer than H cycles at that rate, that is when
+c x W / H < r. A port whose credits did not return in the latest window is
+never urgent.
+
+In each slot one ready port is picked. The pick is the next urgent ready port
+in round robin, and when no ready port is urgent, the next ready port in round
+robin. Each group keeps its own pointer, which moves past the port it picks.
+Ports do not share bandwidth, so the port CIR bucket orders nothing. A port
+picked while its CIR bucket is non-negative is charged in its committed state
+(section 7.2).
+
 6.4 Pause
 ---------
 
 Pause masks eligibility at every level, so a paused priority is not scheduled.
-Descriptors already waiting in a port's FIFO when its priority is paused stay
+The port's ``pfc_pause`` vector is sampled in the cycle in which the port is
+picked. The site, service and queue picks of that decision treat a priority as
+paused when it is paused in the sample or in the current vector, so a priority
+released during a decision is never picked by it. A decision whose picked
+queue's priority is paused at its commit pops no frame and charges no bucket
+or deficit, and only the DWRR turns that it passed over advance.
+
+Descriptors already waiting in a port's FIFO when their priority is paused stay
 there until the pause is released, and only the frame already started
-continues.
+continues. They do not count towards the port's K and L while the priority is
+paused.
 
 6.5 Rate
 --------
 
-The scheduler makes one decision a slot (180 M decisions/s) and one port can
-take a decision every four slots (45 M decisions/s), so four ports at 25 Gb/s
-with 64-byte frames fill every slot.
+The scheduler makes one decision a slot (180 M decisions/s). A port's
+decisions start at least four slots (8 cycles) apart, so one port can take
+45 M decisions/s, against 37.2 M frames/s for a 25 Gb/s port of 64-byte
+frames. Four ports at 25 Gb/s with 64-byte frames fill 83% of the slots.
 
 A site whose service vector has gone stale (for example after a topology
 change) can cost a decision, which is counted in VMISS. In a steady
@@ -1002,6 +1068,10 @@ state.
    * - ``pfc_pause`` change and frame start on one port
      - A change applies to every frame start whose first cell read is granted
        three or more cycles after the change, and may apply to earlier ones
+   * - ``pfc_pause`` change and a scheduling decision of its port
+     - The decision masks with the vector sampled when its port was picked,
+       ORed with the current vector. A priority paused by the commit is not
+       popped (section 6.4)
    * - ``credit_return`` and a beat read on one port in one cycle
      - Both are applied
    * - PORT_CTRL enable write and traffic
