@@ -4,6 +4,7 @@
 # ============================================================================
 
 SYNTH_TOOL     ?= gatesyn
+SYNTH_TOP      ?= bqt_top
 SYNTH_DIR      ?= build/synth
 SYNTH_SDC      ?= syn/bqt_top.sdc
 SYNTH_LIST     ?= rtl/bqt_top.f
@@ -43,7 +44,7 @@ SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # ============================================================================
 
 SYNTH = $(SYNTH_TOOL) tools/synth.tcl \
-    -top bqt_top \
+    -top $(SYNTH_TOP) \
     -list $(SYNTH_LIST) \
     -sdc $(SYNTH_SDC) \
     -libs "$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" \

@@ -117,7 +117,13 @@ foreach define $defines {
 }
 read_rtl {*}$read_options $files
 
-set_keep_hierarchy {*}[dict values $units]
+# A unit synthesized alone keeps no hierarchy and reports under "top"
+if {$top ne "bqt_top"} {
+  set units {}
+}
+if {[dict size $units]} {
+  set_keep_hierarchy {*}[dict values $units]
+}
 
 # Signals that reach many register and macro data pins get their buffer trees
 # here. Left to layout, the write data and address nets of the macro arrays
