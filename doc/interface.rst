@@ -257,10 +257,12 @@ outcome.
      - Dropped, reason 2 (disabled)
    * - 3
      - Express queue of port p
-     - Dropped, reason 7, when port p already holds 16 reserved express
-       entries. Dropped, reason 8, when the express pool has fewer than
-       max(1, ceil(EXPRESS_MAX_LEN / 64)) cells free. Otherwise admitted to the
-       express pool and one entry reserved
+     - Dropped, reason 9 (express port disabled), when PORT_CTRL[p].enable is
+       clear. Dropped, reason 7, when port p already holds 16 reserved express
+       entries. Dropped, reason 8, when the express pool has fewer than N cells
+       free. Dropped, reason 10 (express share), when E[p] + N is above the
+       port share S (section 4.7). Otherwise admitted to the express pool and
+       one entry reserved
    * - 4
      - Lossless: ``prio`` equals the priority of an enabled lossless class c
      - Pair (in_port, c). Admitted to the shared pool when the pair's shared
@@ -278,7 +280,7 @@ The shared pool's free count is SHARED_LIMIT - SHARED_USED, or zero when that is
 negative. The express pool's free count is EXPRESS_LIMIT - EXPRESS_USED. An
 express entry is reserved at the decision and freed when the express frame
 starts on egress, so two express frames in quick succession never share one
-entry.
+entry. N, E[p] and S are defined in section 4.7.
 
 4.2 Pools and counts
 --------------------
@@ -372,6 +374,69 @@ The frame's pool is reduced by its cell count, and so is its pair count (the
 shared count of a lossless frame in the shared pool, the headroom count of a
 frame in the headroom pool) and, for a regular queue, its queue's cell count.
 The lossless classes must not be changed while lossless frames are buffered.
+
+4.7 Express port shares
+-----------------------
+
+Every egress port may hold at most its own share of the express pool, so that
+express frames held by a disabled port never block sync traffic of the other
+ports. The quantities of the express tests of step 3 are given in the
+following table. Divisions round down, and EXPRESS_MAX_LEN above 9,216 acts as
+9,216.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Name
+     - Value
+   * - N
+     - Cells of the longest express frame, max(1, ceil(EXPRESS_MAX_LEN / 64))
+   * - S
+     - Share of each port in cells, max(N, EXPRESS_LIMIT / 16)
+   * - E[p]
+     - Express cells of egress port p (EXPRESS_PORT_USED[p]), charged one cell
+       for each kept beat of an admitted express frame of port p as the beat
+       is accepted, and reduced by the frame's cell count at its release
+       (section 4.6)
+
+The enable tested at step 3 is PORT_CTRL[p].enable at the decision. A decision
+made while PORT_CTRL[p] is written uses the old or the new value, as for a
+QCFG write (section 10), and later decisions use the new value. Frames for a
+disabled port are counted in DROP_COUNT[9] only.
+
+Because a frame takes at most N cells and the frames of one port are
+admitted only while E[p] + N is at most S, E[p] never exceeds S under a steady
+configuration. With EXPRESS_LIMIT at least 16 x N the shares together fit the
+pool, so a frame that passes the share test also passes the pool test. With a
+smaller EXPRESS_LIMIT every share is N, and the pool test (reason 8) decides
+between ports.
+
+The edge cases are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Port disabled between a frame's decision and its last beat
+     - The decision stands. The frame is written, counted in E[p] and
+       EXPRESS_USED, and placed in the port's express FIFO at its last beat.
+       It waits there with its entry until the port is enabled again, and
+       then leaves in arrival order
+   * - Express frames waiting on a port that is disabled
+     - They keep their entries and cells, at most 16 entries and S cells.
+       New express frames for the port are dropped with reason 9 while it is
+       disabled. The other ports keep their own shares
+   * - Port enabled while E[p] + N is above S
+     - Enabling changes no count. Frames for the port are dropped with
+       reason 10 until the waiting frames leave and their releases bring
+       E[p] + N down to S
+   * - EXPRESS_LIMIT or EXPRESS_MAX_LEN written under traffic
+     - N and S follow the new values from the next decision on. Frames
+       already held above a smaller share stay, and the port's frames are
+       dropped with reason 10 until E[p] + N is at most S
 
 5. Egress
 =========
@@ -594,7 +659,7 @@ The global window is at 0x0_0000, as listed in the following table.
      - DROP_COUNT[r]
      - RO
      - 0
-     - Frames dropped for reason r (1 to 8), low and high word
+     - Frames dropped for reason r (1 to 10), low and high word
    * - 0x0200 + 32p
      - TX_FRAMES[p]
      - RO
@@ -671,6 +736,11 @@ is lossless class c (0 or 1) of ingress port p, with i = 2p + c.
      - RW
      - 9,216
      - Ingress port maximum frame in bytes (bits 13:0)
+   * - 0x0080 + 4p
+     - EXPRESS_PORT_USED[p]
+     - RO
+     - 0
+     - Express cells E[p] of egress port p (bits 14:0)
    * - 0x0100 + 16i
      - XOFF_THRESH[i]
      - RW
@@ -1025,7 +1095,8 @@ table.
      - Outcome
    * - Invalid queue ID, disabled queue
      - Frame dropped, DROP_COUNT by reason
-   * - Shared pool, threshold, WRED, express FIFO, express pool
+   * - Shared pool, threshold, WRED, express FIFO, express pool, express
+       port disabled, express share
      - Frame dropped, DROP_COUNT by reason
    * - Headroom exhausted
      - Frame dropped, DROP_COUNT reason 6
