@@ -44,6 +44,8 @@
 #define BQT_DROP_HEADROOM      6u
 #define BQT_DROP_EXPRESS_FIFO  7u
 #define BQT_DROP_EXPRESS_POOL  8u
+#define BQT_DROP_EXPRESS_PORT  9u
+#define BQT_DROP_EXPRESS_SHARE 10u
 
 /* ==========================================================================
  * Windows
@@ -74,7 +76,7 @@
 #define BQT_FREE_CELLS_MASK           0x00007FFFu
 
 /* A lo read captures the hi word, and any hi read returns the word captured
- * by the latest lo read, so read lo first. r is the drop reason, 1 to 8. */
+ * by the latest lo read, so read lo first. r is the drop reason, 1 to 10. */
 #define BQT_DROP_COUNT_LO(r)          (BQT_WIN_REGS + 0x0100u + 8u * (r))
 #define BQT_DROP_COUNT_HI(r)          (BQT_DROP_COUNT_LO(r) + 0x4u)
 
@@ -119,6 +121,7 @@
 #define BQT_ADM_EXPRESS_USED               (BQT_WIN_ADM + 0x0018u)
 #define BQT_ADM_LFSR                       (BQT_WIN_ADM + 0x001Cu)
 #define BQT_ADM_PORT_MAX_LEN(p)            (BQT_WIN_ADM + 0x0040u + 4u * (p))
+#define BQT_ADM_EXPRESS_PORT_USED(p)       (BQT_WIN_ADM + 0x0080u + 4u * (p))
 
 /* Cell counts and limits are 15 bits, lengths in bytes 14 bits */
 #define BQT_ADM_CELLS_MASK                 0x00007FFFu

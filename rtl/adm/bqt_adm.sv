@@ -44,6 +44,9 @@ module bqt_adm
     input  xfree_t   xfree,
     input  release_t release_in,
 
+    // Egress port enables
+    input logic [CFG.ports-1:0] port_enable,
+
     // Flow control and statistics
     output logic     [CFG.ports-1:0][NUM_PRIOS-1:0] pfc_xoff,
     output in_stat_t                                in_stat,
@@ -101,6 +104,7 @@ module bqt_adm
   bqt_pool_e                                               result_pool;
   logic                                                    result_lossless;
   logic      [   PAIR_W-1:0]                               result_pair;
+  logic      [   PORT_W-1:0]                               result_xport;
   logic                                                    reserve_valid;
   logic      [   PORT_W-1:0]                               reserve_port;
 
@@ -109,15 +113,18 @@ module bqt_adm
   bqt_pool_e                                               charge_pool;
   logic                                                    charge_lossless;
   logic      [   PAIR_W-1:0]                               charge_pair;
+  logic      [   PORT_W-1:0]                               charge_xport;
   logic                                                    release_valid;
   logic      [  CELLS_W-1:0]                               release_cells;
   bqt_pool_e                                               release_pool;
   logic                                                    release_lossless;
   logic      [   PAIR_W-1:0]                               release_pair;
+  logic      [   PORT_W-1:0]                               release_xport;
 
   logic      [  COUNT_W-1:0]                               shared_used;
   logic      [  COUNT_W-1:0]                               headroom_used;
   logic      [  COUNT_W-1:0]                               express_used;
+  logic      [CFG.ports-1:0][    COUNT_W-1:0]              express_port_used;
   logic      [    PAIRS-1:0][    COUNT_W-1:0]              pair_shared;
   logic      [    PAIRS-1:0][    COUNT_W-1:0]              pair_headroom;
   logic      [    PAIRS-1:0]                               pair_xoff;
@@ -198,11 +205,13 @@ module bqt_adm
       .result_pool       (result_pool),
       .result_lossless   (result_lossless),
       .result_pair       (result_pair),
+      .result_xport      (result_xport),
       .charge_valid      (charge_valid),
       .charge_cells      (charge_cells),
       .charge_pool       (charge_pool),
       .charge_lossless   (charge_lossless),
-      .charge_pair       (charge_pair)
+      .charge_pair       (charge_pair),
+      .charge_xport      (charge_xport)
   );
 
   // ==========================================================================
@@ -237,6 +246,7 @@ module bqt_adm
       .result_pool       (result_pool),
       .result_lossless   (result_lossless),
       .result_pair       (result_pair),
+      .result_xport      (result_xport),
       .reserve_valid     (reserve_valid),
       .reserve_port      (reserve_port),
       .in_stat           (in_stat),
@@ -246,11 +256,14 @@ module bqt_adm
       .release_pool      (release_pool),
       .release_lossless  (release_lossless),
       .release_pair      (release_pair),
+      .release_xport     (release_xport),
       .shared_used       (shared_used),
       .express_used      (express_used),
+      .express_port_used (express_port_used),
       .pair_shared       (pair_shared),
       .pair_headroom     (pair_headroom),
       .reserved          (reserved),
+      .port_enable       (port_enable),
       .lossless_cfg      (lossless_cfg),
       .shared_limit      (shared_limit),
       .express_limit     (express_limit),
@@ -282,36 +295,39 @@ module bqt_adm
       .PAIR_W (PAIR_W),
       .RES_W  (RES_W)
   ) u_pools (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .charge_valid    (charge_valid),
-      .charge_cells    (charge_cells),
-      .charge_pool     (charge_pool),
-      .charge_lossless (charge_lossless),
-      .charge_pair     (charge_pair),
-      .release_valid   (release_valid),
-      .release_cells   (release_cells),
-      .release_pool    (release_pool),
-      .release_lossless(release_lossless),
-      .release_pair    (release_pair),
-      .reserve_valid   (reserve_valid),
-      .reserve_port    (reserve_port),
-      .xfree           (xfree),
-      .lossless_cfg    (lossless_cfg),
-      .xoff_thresh     (xoff_thresh),
-      .xon_thresh      (xon_thresh),
-      .hwm_clear       (hwm_clear),
-      .hwm_clear_pair  (hwm_clear_pair),
-      .shared_used     (shared_used),
-      .headroom_used   (headroom_used),
-      .express_used    (express_used),
-      .pair_shared     (pair_shared),
-      .pair_headroom   (pair_headroom),
-      .pair_xoff       (pair_xoff),
-      .xoff_count      (xoff_count),
-      .headroom_hwm    (headroom_hwm),
-      .reserved        (reserved),
-      .pfc_xoff        (pfc_xoff)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .charge_valid     (charge_valid),
+      .charge_cells     (charge_cells),
+      .charge_pool      (charge_pool),
+      .charge_lossless  (charge_lossless),
+      .charge_pair      (charge_pair),
+      .charge_xport     (charge_xport),
+      .release_valid    (release_valid),
+      .release_cells    (release_cells),
+      .release_pool     (release_pool),
+      .release_lossless (release_lossless),
+      .release_pair     (release_pair),
+      .release_xport    (release_xport),
+      .reserve_valid    (reserve_valid),
+      .reserve_port     (reserve_port),
+      .xfree            (xfree),
+      .lossless_cfg     (lossless_cfg),
+      .xoff_thresh      (xoff_thresh),
+      .xon_thresh       (xon_thresh),
+      .hwm_clear        (hwm_clear),
+      .hwm_clear_pair   (hwm_clear_pair),
+      .shared_used      (shared_used),
+      .headroom_used    (headroom_used),
+      .express_used     (express_used),
+      .express_port_used(express_port_used),
+      .pair_shared      (pair_shared),
+      .pair_headroom    (pair_headroom),
+      .pair_xoff        (pair_xoff),
+      .xoff_count       (xoff_count),
+      .headroom_hwm     (headroom_hwm),
+      .reserved         (reserved),
+      .pfc_xoff         (pfc_xoff)
   );
 
   // ==========================================================================
@@ -324,42 +340,43 @@ module bqt_adm
       .csr_rsp_t(csr_rsp_t),
       .PAIR_W   (PAIR_W)
   ) u_csr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .core_ready     (core_ready),
-      .csr_req        (csr_req),
-      .csr_rsp        (csr_rsp),
-      .lossless_cfg   (lossless_cfg),
-      .shared_limit   (shared_limit),
-      .express_limit  (express_limit),
-      .express_max_len(express_max_len),
-      .port_max_len   (port_max_len),
-      .xoff_thresh    (xoff_thresh),
-      .xon_thresh     (xon_thresh),
-      .headroom_limit (headroom_limit),
-      .wred_min       (wred_min),
-      .wred_max       (wred_max),
-      .wred_slope     (wred_slope),
-      .wred_weight    (wred_weight),
-      .shared_used    (shared_used),
-      .headroom_used  (headroom_used),
-      .express_used   (express_used),
-      .pair_shared    (pair_shared),
-      .pair_headroom  (pair_headroom),
-      .pair_xoff      (pair_xoff),
-      .xoff_count     (xoff_count),
-      .headroom_hwm   (headroom_hwm),
-      .lfsr_write     (lfsr_write),
-      .lfsr_wdata     (lfsr_wdata),
-      .lfsr_value     (lfsr_value),
-      .hwm_clear      (hwm_clear),
-      .hwm_clear_pair (hwm_clear_pair),
-      .qcfg_slot      (qcfg_slot),
-      .qcfg_valid     (qcfg_valid),
-      .qcfg_write     (qcfg_write),
-      .qcfg_index     (qcfg_index),
-      .qcfg_wdata     (qcfg_wdata),
-      .qcfg_rdata     (qcfg_rdata)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .core_ready       (core_ready),
+      .csr_req          (csr_req),
+      .csr_rsp          (csr_rsp),
+      .lossless_cfg     (lossless_cfg),
+      .shared_limit     (shared_limit),
+      .express_limit    (express_limit),
+      .express_max_len  (express_max_len),
+      .port_max_len     (port_max_len),
+      .xoff_thresh      (xoff_thresh),
+      .xon_thresh       (xon_thresh),
+      .headroom_limit   (headroom_limit),
+      .wred_min         (wred_min),
+      .wred_max         (wred_max),
+      .wred_slope       (wred_slope),
+      .wred_weight      (wred_weight),
+      .shared_used      (shared_used),
+      .headroom_used    (headroom_used),
+      .express_used     (express_used),
+      .express_port_used(express_port_used),
+      .pair_shared      (pair_shared),
+      .pair_headroom    (pair_headroom),
+      .pair_xoff        (pair_xoff),
+      .xoff_count       (xoff_count),
+      .headroom_hwm     (headroom_hwm),
+      .lfsr_write       (lfsr_write),
+      .lfsr_wdata       (lfsr_wdata),
+      .lfsr_value       (lfsr_value),
+      .hwm_clear        (hwm_clear),
+      .hwm_clear_pair   (hwm_clear_pair),
+      .qcfg_slot        (qcfg_slot),
+      .qcfg_valid       (qcfg_valid),
+      .qcfg_write       (qcfg_write),
+      .qcfg_index       (qcfg_index),
+      .qcfg_wdata       (qcfg_wdata),
+      .qcfg_rdata       (qcfg_rdata)
   );
 
 endmodule

@@ -40,14 +40,15 @@ module bqt_adm_csr
     output logic [ PROFILES-1:0][            3:0]              wred_weight,
 
     // Status
-    input logic [COUNT_W-1:0]              shared_used,
-    input logic [COUNT_W-1:0]              headroom_used,
-    input logic [COUNT_W-1:0]              express_used,
-    input logic [  PAIRS-1:0][COUNT_W-1:0] pair_shared,
-    input logic [  PAIRS-1:0][COUNT_W-1:0] pair_headroom,
-    input logic [  PAIRS-1:0]              pair_xoff,
-    input logic [  PAIRS-1:0][       31:0] xoff_count,
-    input logic [  PAIRS-1:0][COUNT_W-1:0] headroom_hwm,
+    input logic [  COUNT_W-1:0]              shared_used,
+    input logic [  COUNT_W-1:0]              headroom_used,
+    input logic [  COUNT_W-1:0]              express_used,
+    input logic [CFG.ports-1:0][COUNT_W-1:0] express_port_used,
+    input logic [    PAIRS-1:0][COUNT_W-1:0] pair_shared,
+    input logic [    PAIRS-1:0][COUNT_W-1:0] pair_headroom,
+    input logic [    PAIRS-1:0]              pair_xoff,
+    input logic [    PAIRS-1:0][       31:0] xoff_count,
+    input logic [    PAIRS-1:0][COUNT_W-1:0] headroom_hwm,
 
     // Side effects of writes
     output logic              lfsr_write,
@@ -95,6 +96,7 @@ module bqt_adm_csr
     SEL_EXPRESS_USED,
     SEL_LFSR,
     SEL_PORT_MAX,
+    SEL_XPORT_USED,
     SEL_XOFF,
     SEL_XON,
     SEL_HEADROOM,
@@ -146,6 +148,9 @@ module bqt_adm_csr
         if ((offset >= ADM_PORT_MAX) && (offset < ADM_PORT_MAX + 16'(4 * CFG.ports))) begin
           sel = SEL_PORT_MAX;
         end
+        if ((offset >= ADM_XPORT_USED) && (offset < ADM_XPORT_USED + 16'(4 * CFG.ports))) begin
+          sel = SEL_XPORT_USED;
+        end
         if ((offset >= ADM_PAIR_BASE) && (offset < ADM_PAIR_BASE + 16'(PAIR_STRIDE * PAIRS))) begin
           case (word_sel)
             2'd0:    sel = SEL_XOFF;
@@ -179,7 +184,8 @@ module bqt_adm_csr
   end
 
   assign read_only = (sel == SEL_SHARED_USED) || (sel == SEL_HEADROOM_USED)
-      || (sel == SEL_EXPRESS_USED) || (sel == SEL_PAIR_STATUS) || (sel == SEL_XOFF_COUNT);
+      || (sel == SEL_EXPRESS_USED) || (sel == SEL_XPORT_USED) || (sel == SEL_PAIR_STATUS)
+      || (sel == SEL_XOFF_COUNT);
 
   // ==========================================================================
   // Read data
@@ -226,6 +232,11 @@ module bqt_adm_csr
       SEL_PORT_MAX: begin
         for (int p = 0; p < CFG.ports; p++) begin
           if (port_sel_q == PORT_SEL_W'(p)) read_data = 32'(port_max_len[p]);
+        end
+      end
+      SEL_XPORT_USED: begin
+        for (int p = 0; p < CFG.ports; p++) begin
+          if (port_sel_q == PORT_SEL_W'(p)) read_data = 32'(express_port_used[p]);
         end
       end
       SEL_XOFF, SEL_XON, SEL_HEADROOM, SEL_PAIR_STATUS, SEL_XOFF_COUNT, SEL_HWM: begin

@@ -44,6 +44,7 @@ module bqt_adm_decide
     output bqt_pool_e              result_pool,
     output logic                   result_lossless,
     output logic      [PAIR_W-1:0] result_pair,
+    output logic      [PORT_W-1:0] result_xport,
     output logic                   reserve_valid,
     output logic      [PORT_W-1:0] reserve_port,
     output in_stat_t               in_stat,
@@ -55,25 +56,28 @@ module bqt_adm_decide
     output bqt_pool_e               release_pool,
     output logic                    release_lossless,
     output logic      [ PAIR_W-1:0] release_pair,
+    output logic      [ PORT_W-1:0] release_xport,
 
     // Occupancy
     input logic [  COUNT_W-1:0]              shared_used,
     input logic [  COUNT_W-1:0]              express_used,
+    input logic [CFG.ports-1:0][COUNT_W-1:0] express_port_used,
     input logic [    PAIRS-1:0][COUNT_W-1:0] pair_shared,
     input logic [    PAIRS-1:0][COUNT_W-1:0] pair_headroom,
     input logic [CFG.ports-1:0][  RES_W-1:0] reserved,
 
     // Configuration
-    input logic [         7:0]                               lossless_cfg,
-    input logic [ COUNT_W-1:0]                               shared_limit,
-    input logic [ COUNT_W-1:0]                               express_limit,
-    input logic [   LEN_W-1:0]                               express_max_len,
-    input logic [   PAIRS-1:0][    COUNT_W-1:0]              xoff_thresh,
-    input logic [   PAIRS-1:0][    COUNT_W-1:0]              headroom_limit,
-    input logic [PROFILES-1:0][WRED_COLORS-1:0][COUNT_W-1:0] wred_min,
-    input logic [PROFILES-1:0][WRED_COLORS-1:0][COUNT_W-1:0] wred_max,
-    input logic [PROFILES-1:0][WRED_COLORS-1:0][       31:0] wred_slope,
-    input logic [PROFILES-1:0][            3:0]              wred_weight,
+    input logic [CFG.ports-1:0]                               port_enable,
+    input logic [          7:0]                               lossless_cfg,
+    input logic [  COUNT_W-1:0]                               shared_limit,
+    input logic [  COUNT_W-1:0]                               express_limit,
+    input logic [    LEN_W-1:0]                               express_max_len,
+    input logic [    PAIRS-1:0][    COUNT_W-1:0]              xoff_thresh,
+    input logic [    PAIRS-1:0][    COUNT_W-1:0]              headroom_limit,
+    input logic [ PROFILES-1:0][WRED_COLORS-1:0][COUNT_W-1:0] wred_min,
+    input logic [ PROFILES-1:0][WRED_COLORS-1:0][COUNT_W-1:0] wred_max,
+    input logic [ PROFILES-1:0][WRED_COLORS-1:0][       31:0] wred_slope,
+    input logic [ PROFILES-1:0][            3:0]              wred_weight,
 
     // Random value for WRED
     input  logic        lfsr_write,
@@ -103,6 +107,9 @@ module bqt_adm_decide
   localparam logic [COUNT_W-1:0] POOL_GUARD = COUNT_W'(CFG.max_frame_cells);
   localparam logic [LEN_W-1:0] FRAME_LIMIT = LEN_W'(CFG.max_frame_cells * KEEP_W);
   localparam logic [QID_W-1:0] QUEUE_END = QID_W'(QUEUES);
+
+  // Each port's share is the express pool over 16, whatever CFG.ports is
+  localparam int unsigned SHARE_SHIFT = 4;
 
   typedef struct packed {
     logic              valid;
@@ -316,6 +323,7 @@ module bqt_adm_decide
       .release_pool      (release_pool),
       .release_lossless  (release_lossless),
       .release_pair      (release_pair),
+      .release_xport     (release_xport),
       .qcfg_slot         (qcfg_slot),
       .qcfg_valid        (qcfg_valid),
       .qcfg_write        (qcfg_write),
@@ -510,36 +518,51 @@ module bqt_adm_decide
   // Stage 6: decision against the live pools
   // ==========================================================================
 
-  logic        [ FREE_W-1:0] shared_room;
-  logic        [COUNT_W-1:0] shared_free;
-  logic                      guard_ok;
-  logic                      threshold_drop;
-  logic        [COUNT_W-1:0] pick_shared;
-  logic        [COUNT_W-1:0] pick_headroom;
-  logic        [  RES_W-1:0] pick_reserved;
-  logic        [ FREE_W-1:0] express_room;
-  logic        [CELLS_W-1:0] express_need_q;
-  logic                      express_ok;
-  logic                      decide_admit;
-  bqt_pool_e                 decide_pool;
-  bqt_reason_e               decide_reason;
+  logic        [   FREE_W-1:0] shared_room;
+  logic        [  COUNT_W-1:0] shared_free;
+  logic                        guard_ok;
+  logic                        threshold_drop;
+  logic        [  COUNT_W-1:0] pick_shared;
+  logic        [  COUNT_W-1:0] pick_headroom;
+  logic        [    RES_W-1:0] pick_reserved;
+  logic        [   FREE_W-1:0] express_room;
+  logic        [  CELLS_W-1:0] express_need_q;
+  logic                        express_ok;
+  logic        [  COUNT_W-1:0] share_base;
+  logic        [  COUNT_W-1:0] share_room_q;
+  logic        [  COUNT_W-1:0] pick_xport_used;
+  logic                        pick_port_enabled;
+  logic                        share_ok;
+  logic        [CFG.ports-1:0] port_enable_q;
+  logic                        decide_admit;
+  bqt_pool_e                   decide_pool;
+  bqt_reason_e                 decide_reason;
 
   // Cells an express frame may take, with the same cut as the ingress
-  logic        [  LEN_W-1:0] express_limit_bytes;
+  logic        [    LEN_W-1:0] express_limit_bytes;
   // verilator lint_off UNUSEDSIGNAL
   // The low bits are the byte offset within the last cell
-  logic        [  LEN_W-1:0] express_limit_less;
+  logic        [    LEN_W-1:0] express_limit_less;
   // verilator lint_on UNUSEDSIGNAL
 
   assign express_limit_bytes = (express_max_len > FRAME_LIMIT) ? FRAME_LIMIT : express_max_len;
-  assign express_limit_less  = express_limit_bytes - 1'b1;
+  assign express_limit_less = express_limit_bytes - 1'b1;
+
+  // Share less one frame, so the test is one compare of the port's count.
+  // Both flops follow a configuration write within two cycles.
+  assign share_base = express_limit >> SHARE_SHIFT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       express_need_q <= '0;
+      share_room_q   <= '0;
+      port_enable_q  <= '0;
     end else begin
       express_need_q <= (express_limit_bytes == '0) ? CELLS_W'(1) :
           CELLS_W'(express_limit_less[LEN_W-1:BYTE_W]) + 1'b1;
+      share_room_q <= (share_base > COUNT_W'(express_need_q)) ?
+          share_base - COUNT_W'(express_need_q) : '0;
+      port_enable_q <= port_enable;
     end
   end
 
@@ -557,14 +580,21 @@ module bqt_adm_decide
         pick_headroom = pair_headroom[i];
       end
     end
-    pick_reserved = '0;
+    pick_reserved     = '0;
+    pick_xport_used   = '0;
+    pick_port_enabled = 1'b0;
     for (int p = 0; p < CFG.ports; p++) begin
-      if (s6.qid[PORT_W-1:0] == PORT_W'(p)) pick_reserved = reserved[p];
+      if (s6.qid[PORT_W-1:0] == PORT_W'(p)) begin
+        pick_reserved     = reserved[p];
+        pick_xport_used   = express_port_used[p];
+        pick_port_enabled = port_enable_q[p];
+      end
     end
   end
 
   assign express_room = FREE_W'(express_limit) - FREE_W'(express_used);
   assign express_ok   = !express_room[FREE_W-1] && (express_room >= FREE_W'(express_need_q));
+  assign share_ok     = pick_xport_used <= share_room_q;
 
   always_comb begin
     decide_admit  = 1'b0;
@@ -575,10 +605,14 @@ module bqt_adm_decide
     end else if (s6.regular && !s6_enabled) begin
       decide_reason = DROP_DISABLED;
     end else if (s6.express) begin
-      if (pick_reserved >= RES_W'(CFG.express_depth)) begin
+      if (!pick_port_enabled) begin
+        decide_reason = DROP_EXPRESS_PORT;
+      end else if (pick_reserved >= RES_W'(CFG.express_depth)) begin
         decide_reason = DROP_EXPRESS_FIFO;
       end else if (!express_ok) begin
         decide_reason = DROP_EXPRESS_POOL;
+      end else if (!share_ok) begin
+        decide_reason = DROP_EXPRESS_SHARE;
       end else begin
         decide_admit = 1'b1;
         decide_pool  = POOL_EXPRESS;
@@ -641,6 +675,7 @@ module bqt_adm_decide
   assign result_pool = s7_pool;
   assign result_lossless = s7.lossless;
   assign result_pair = s7.pair;
+  assign result_xport = s7.qid[PORT_W-1:0];
   assign reserve_valid = s7.valid && s7_admit && s7.express;
   assign reserve_port = s7.qid[PORT_W-1:0];
 

@@ -62,13 +62,15 @@ module bqt_adm_ingress
     input bqt_pool_e              result_pool,
     input logic                   result_lossless,
     input logic      [PAIR_W-1:0] result_pair,
+    input logic      [PORT_W-1:0] result_xport,
 
     // Pool charges
     output logic                    charge_valid,
     output logic      [CELLS_W-1:0] charge_cells,
     output bqt_pool_e               charge_pool,
     output logic                    charge_lossless,
-    output logic      [ PAIR_W-1:0] charge_pair
+    output logic      [ PAIR_W-1:0] charge_pair,
+    output logic      [ PORT_W-1:0] charge_xport
 );
 
   // ==========================================================================
@@ -301,6 +303,7 @@ module bqt_adm_ingress
   bqt_pool_e               frame_pool_q;
   logic                    frame_lossless_q;
   logic      [ PAIR_W-1:0] frame_pair_q;
+  logic      [ PORT_W-1:0] frame_xport_q;
   logic      [CELLS_W-1:0] bulk_cells_q;
   logic      [CELLS_W-1:0] bulk_more_q;
   logic                    bulk_charge;
@@ -315,6 +318,7 @@ module bqt_adm_ingress
       frame_pool_q     <= POOL_SHARED;
       frame_lossless_q <= 1'b0;
       frame_pair_q     <= '0;
+      frame_xport_q    <= '0;
     end else if (in_valid_q && in_sop_q) begin
       frame_charging_q <= 1'b0;
     end else if (result_valid && (result_tag == frame_tag_q)) begin
@@ -322,6 +326,7 @@ module bqt_adm_ingress
       frame_pool_q     <= result_pool;
       frame_lossless_q <= result_lossless;
       frame_pair_q     <= result_pair;
+      frame_xport_q    <= result_xport;
     end
   end
 
@@ -347,6 +352,7 @@ module bqt_adm_ingress
   assign charge_pool = bulk_charge ? result_pool : frame_pool_q;
   assign charge_lossless = bulk_charge ? result_lossless : frame_lossless_q;
   assign charge_pair = bulk_charge ? result_pair : frame_pair_q;
+  assign charge_xport = bulk_charge ? result_xport : frame_xport_q;
 
   // ==========================================================================
   // Skid buffer

@@ -21,6 +21,7 @@ module bqt_adm_pools
     input bqt_pool_e               charge_pool,
     input logic                    charge_lossless,
     input logic      [ PAIR_W-1:0] charge_pair,
+    input logic      [ PORT_W-1:0] charge_xport,
 
     // Releases per frame
     input logic                    release_valid,
@@ -28,6 +29,7 @@ module bqt_adm_pools
     input bqt_pool_e               release_pool,
     input logic                    release_lossless,
     input logic      [ PAIR_W-1:0] release_pair,
+    input logic      [ PORT_W-1:0] release_xport,
 
     // Express entries
     input logic                reserve_valid,
@@ -45,6 +47,7 @@ module bqt_adm_pools
     output logic [  COUNT_W-1:0]              shared_used,
     output logic [  COUNT_W-1:0]              headroom_used,
     output logic [  COUNT_W-1:0]              express_used,
+    output logic [CFG.ports-1:0][COUNT_W-1:0] express_port_used,
     output logic [    PAIRS-1:0][COUNT_W-1:0] pair_shared,
     output logic [    PAIRS-1:0][COUNT_W-1:0] pair_headroom,
     output logic [    PAIRS-1:0]              pair_xoff,
@@ -99,6 +102,26 @@ module bqt_adm_pools
   assign shared_used   = shared_q;
   assign headroom_used = headroom_q;
   assign express_used  = express_q;
+
+  // ==========================================================================
+  // Express cells per egress port
+  // ==========================================================================
+
+  logic [CFG.ports-1:0][COUNT_W-1:0] xport_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xport_q <= '0;
+    end else begin
+      for (int p = 0; p < CFG.ports; p++) begin
+        xport_q[p] <= COUNT_W
+            '(wide_t'(xport_q[p]) + amount((charge_xport == PORT_W'(p)), express_add[CELLS_W-1:0]) -
+              amount((release_xport == PORT_W'(p)), express_sub[CELLS_W-1:0]));
+      end
+    end
+  end
+
+  assign express_port_used = xport_q;
 
   // ==========================================================================
   // Lossless pairs
@@ -222,6 +245,13 @@ module bqt_adm_pools
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  function automatic wide_t xport_total(logic [CFG.ports-1:0][COUNT_W-1:0] counts);
+    wide_t total;
+    total = '0;
+    for (int p = 0; p < CFG.ports; p++) total = total + wide_t'(counts[p]);
+    return total;
+  endfunction
+
   bqt_adm_shared_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) wide_t'(shared_q) + shared_add >= shared_sub)
   else $error("shared pool underflow");
@@ -235,6 +265,18 @@ module bqt_adm_pools
   assert property (@(posedge clk) disable iff (!rst_n)
         wide_t'(express_q) + express_add >= express_sub)
   else $error("express pool underflow");
+
+  bqt_adm_xport_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+        express_sub != '0 |-> (PORT_W + 1)'(release_xport) < (PORT_W + 1)'(CFG.ports)
+        && wide_t'(xport_q[release_xport]) + amount(
+      charge_xport == release_xport, express_add[CELLS_W-1:0]
+  ) >= express_sub)
+  else $error("express port count underflow");
+
+  bqt_adm_xport_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) xport_total(xport_q) == wide_t'(express_q))
+  else $error("express port counts differ from the express pool");
 
   bqt_adm_xfree_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)

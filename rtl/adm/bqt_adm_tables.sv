@@ -64,6 +64,7 @@ module bqt_adm_tables
     output bqt_pool_e               release_pool,
     output logic                    release_lossless,
     output logic      [ PAIR_W-1:0] release_pair,
+    output logic      [ PORT_W-1:0] release_xport,
 
     // Queue configuration, read by decisions on phase 0 and by register
     // access in the phase 1 slot
@@ -414,6 +415,7 @@ module bqt_adm_tables
   logic [EFFECT_DELAY-1:0][ POOL_W-1:0] effect_pool_q;
   logic [EFFECT_DELAY-1:0]              effect_lossless_q;
   logic [EFFECT_DELAY-1:0][ PAIR_W-1:0] effect_pair_q;
+  logic [EFFECT_DELAY-1:0][ PORT_W-1:0] effect_xport_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -422,18 +424,21 @@ module bqt_adm_tables
       effect_pool_q     <= '0;
       effect_lossless_q <= '0;
       effect_pair_q     <= '0;
+      effect_xport_q    <= '0;
     end else begin
       effect_valid_q[0]    <= store_valid_q;
       effect_cells_q[0]    <= store_cells_q;
       effect_pool_q[0]     <= store_pool_q;
       effect_lossless_q[0] <= store_lossless_q;
       effect_pair_q[0]     <= store_pair_q;
+      effect_xport_q[0]    <= PORT_W'(store_queue_q);
       for (int d = 1; d < EFFECT_DELAY; d++) begin
         effect_valid_q[d]    <= effect_valid_q[d-1];
         effect_cells_q[d]    <= effect_cells_q[d-1];
         effect_pool_q[d]     <= effect_pool_q[d-1];
         effect_lossless_q[d] <= effect_lossless_q[d-1];
         effect_pair_q[d]     <= effect_pair_q[d-1];
+        effect_xport_q[d]    <= effect_xport_q[d-1];
       end
     end
   end
@@ -443,6 +448,7 @@ module bqt_adm_tables
   assign release_pool = bqt_pool_e'(effect_pool_q[EFFECT_DELAY-1]);
   assign release_lossless = effect_lossless_q[EFFECT_DELAY-1];
   assign release_pair = effect_pair_q[EFFECT_DELAY-1];
+  assign release_xport = effect_xport_q[EFFECT_DELAY-1];
 
   // ==========================================================================
   // Count writes

@@ -107,7 +107,9 @@ package bqt_pkg;
     DROP_WRED          = 4'd5,
     DROP_HEADROOM      = 4'd6,
     DROP_EXPRESS_FIFO  = 4'd7,
-    DROP_EXPRESS_POOL  = 4'd8
+    DROP_EXPRESS_POOL  = 4'd8,
+    DROP_EXPRESS_PORT  = 4'd9,
+    DROP_EXPRESS_SHARE = 4'd10
   } bqt_reason_e;
 
   typedef enum logic [COLOR_W-1:0] {
@@ -380,6 +382,7 @@ package bqt_pkg;
   localparam logic [15:0] ADM_EXPR_USED   = 16'h0018;
   localparam logic [15:0] ADM_LFSR        = 16'h001C;
   localparam logic [15:0] ADM_PORT_MAX    = 16'h0040;
+  localparam logic [15:0] ADM_XPORT_USED  = 16'h0080;
   localparam logic [15:0] ADM_PAIR_BASE   = 16'h0100;
   localparam logic [15:0] ADM_PSTAT_BASE  = 16'h0300;
   localparam logic [15:0] ADM_WRED_BASE   = 16'h0400;

@@ -31,7 +31,7 @@ module bqt_regs_stats
   // ==========================================================================
 
   localparam int unsigned PORT_IW = (CFG.ports > 1) ? $clog2(CFG.ports) : 1;
-  localparam int unsigned NUM_REASONS = 8;
+  localparam int unsigned NUM_REASONS = 10;
   localparam int unsigned REASON_IW = $clog2(NUM_REASONS);
   localparam int unsigned COUNT32_W = 32;
   localparam int unsigned BYTES_W = 48;
@@ -108,7 +108,7 @@ module bqt_regs_stats
   logic [  REASON_IW-1:0]                drop_index;
 
   assign drop_hit   = in_q.valid & !in_q.accepted & (in_q.reason >= DROP_INVALID_QUEUE) &
-      (in_q.reason <= DROP_EXPRESS_POOL);
+      (in_q.reason <= DROP_EXPRESS_SHARE);
   assign drop_index = REASON_IW'(in_q.reason - DROP_INVALID_QUEUE);
 
   always_ff @(posedge clk or negedge rst_n) begin

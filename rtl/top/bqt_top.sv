@@ -185,6 +185,7 @@ module bqt_top
       .xdesc        (xdesc),
       .xfree        (xfree),
       .release_in   (release_frame),
+      .port_enable  (port_enable),
       .pfc_xoff     (pfc_xoff),
       .in_stat      (in_stat),
       .csr_req      (adm_csr_req),
