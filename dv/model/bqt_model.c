@@ -45,6 +45,9 @@
 #define DROP_HEADROOM      6
 #define DROP_EXPRESS_FIFO  7
 #define DROP_EXPRESS_POOL  8
+#define DROP_EXPRESS_PORT  9
+#define DROP_EXPRESS_SHARE 10
+#define DROP_REASONS       11
 
 #define EVENT_RELEASE    0
 #define EVENT_XFREE      1
@@ -143,6 +146,7 @@ typedef struct {
   int64_t shared_used;
   int64_t express_used;
   int     express_reserved;
+  int64_t port_express;
   int     pair_shared;
   int     pair_headroom;
   int     queue_count;
@@ -262,6 +266,7 @@ static int64_t  shared_used;
 static int64_t  headroom_used;
 static int64_t  express_used;
 static int      express_reserved[MAX_PORTS];
+static int64_t  port_express_used[MAX_PORTS];
 static int      pair_shared[MAX_PAIRS];
 static int      pair_headroom[MAX_PAIRS];
 static int      pair_xoff[MAX_PAIRS];
@@ -302,7 +307,7 @@ static uint64_t q_tx_bytes[MAX_QUEUES];
 static uint32_t p_tx_frames[MAX_PORTS];
 static uint64_t p_tx_bytes[MAX_PORTS];
 static uint32_t p_express[MAX_PORTS];
-static uint32_t drop_count[9];
+static uint32_t drop_count[DROP_REASONS];
 static uint32_t captured_high;
 
 static int64_t  decisions;
@@ -615,7 +620,7 @@ static regdesc_t decode_regs(uint32_t off)
   if (off == 0x000C) {
     return ro((uint32_t)(TOTAL_CELLS - shared_used - headroom_used - express_used));
   }
-  if (off >= 0x0108 && off < 0x0148) {
+  if (off >= 0x0108 && off < 0x0100 + 8u * DROP_REASONS) {
     int r = (int)((off - 0x0100) / 8);
     return counter(BQT_STAT_DROP_REASON, r, (off & 4) != 0);
   }
@@ -641,6 +646,9 @@ static regdesc_t decode_adm(uint32_t off)
   if (off == 0x001C) return kind_only(REG_LFSR);
   if (off >= 0x0040 && off < 0x0040 + 4u * (uint32_t)num_ports) {
     return rw(&cfg.port_max_len[(off - 0x0040) / 4], 0x3FFF);
+  }
+  if (off >= 0x0080 && off < 0x0080 + 4u * (uint32_t)num_ports) {
+    return ro((uint32_t)port_express_used[(off - 0x0080) / 4]);
   }
   if (off >= 0x0100 && off < 0x0100 + 32u * (uint32_t)num_ports) {
     int i = (int)((off - 0x0100) / 16);
@@ -1363,6 +1371,7 @@ static void charge(frame_t *f)
       break;
     default:
       express_used += f->cells;
+      if (f->port >= 0) port_express_used[f->port] += f->cells;
       break;
   }
   if (!f->express) {
@@ -1420,6 +1429,7 @@ static void release(frame_t *f, uint64_t cycle)
       break;
     default:
       express_used -= f->cells;
+      if (f->port >= 0) port_express_used[f->port] -= f->cells;
       break;
   }
   if (!f->express) {
@@ -1475,16 +1485,24 @@ static verdict_t judge(const frame_t *f, const occupancy_t *o)
   if (f->express) {
     int limit = cfg.express_max_len > JUMBO ? JUMBO : (int)cfg.express_max_len;
     int need  = limit == 0 ? 1 : (limit + 63) / 64;
+    int share = (int)(cfg.express_limit / 16) > need ? (int)(cfg.express_limit / 16) : need;
+    int port  = f->qid - MAX_QUEUES;
     v.path = 1;
-    if (o->express_reserved >= EXPRESS_DEPTH) {
+    if (!(cfg.port_ctrl[port] & 1)) {
+      v.reason = DROP_EXPRESS_PORT;
+      v.rank   = -1;
+    } else if (o->express_reserved >= EXPRESS_DEPTH) {
       v.reason = DROP_EXPRESS_FIFO;
       v.rank   = 0;
     } else if ((int64_t)cfg.express_limit - o->express_used < need) {
       v.reason = DROP_EXPRESS_POOL;
       v.rank   = 1;
+    } else if (o->port_express + need > share) {
+      v.reason = DROP_EXPRESS_SHARE;
+      v.rank   = 2;
     } else {
       v.pool = POOL_EXPRESS;
-      v.rank = 2;
+      v.rank = 3;
     }
     return v;
   }
@@ -1584,6 +1602,7 @@ static void bound_occupancy(const frame_t *f, occupancy_t *high, occupancy_t *lo
   high->shared_used      = shared_used;
   high->express_used     = express_used;
   high->express_reserved = f->express ? express_reserved[f->qid - MAX_QUEUES] : 0;
+  high->port_express     = f->express ? port_express_used[f->qid - MAX_QUEUES] : 0;
   high->pair_shared      = pair >= 0 ? pair_shared[pair] : 0;
   high->pair_headroom    = pair >= 0 ? pair_headroom[pair] : 0;
   high->queue_count      = f->qid < MAX_QUEUES ? queues[f->qid].count : 0;
@@ -1601,6 +1620,9 @@ static void bound_occupancy(const frame_t *f, occupancy_t *high, occupancy_t *lo
     }
     if (e->pool == POOL_SHARED) high->shared_used += e->cells;
     if (e->pool == POOL_EXPRESS) high->express_used += e->cells;
+    if (e->pool == POOL_EXPRESS && f->express && e->port == f->qid - MAX_QUEUES) {
+      high->port_express += e->cells;
+    }
     if (e->pair == pair && e->pair_kind == PAIR_SHARED) high->pair_shared += e->cells;
     if (e->pair == pair && e->pair_kind == PAIR_HEADROOM) high->pair_headroom += e->cells;
     if (e->queue == f->qid) high->queue_count += e->cells;
@@ -1623,6 +1645,7 @@ static void bound_occupancy(const frame_t *f, occupancy_t *high, occupancy_t *lo
         if (ahead > limit || !g->charged) break;
         if (g->pool == POOL_SHARED) low->shared_used -= g->cells;
         if (g->pool == POOL_EXPRESS) low->express_used -= g->cells;
+        if (g->pool == POOL_EXPRESS && f->express && g->queue == f->qid) low->port_express -= g->cells;
         if (g->pair == pair && g->pair >= 0) {
           if (g->pool == POOL_HEADROOM) {
             low->pair_headroom -= g->cells;
@@ -1637,6 +1660,7 @@ static void bound_occupancy(const frame_t *f, occupancy_t *high, occupancy_t *lo
   if (low->shared_used < 0) low->shared_used = 0;
   if (low->express_used < 0) low->express_used = 0;
   if (low->express_reserved < 0) low->express_reserved = 0;
+  if (low->port_express < 0) low->port_express = 0;
   if (low->pair_shared < 0) low->pair_shared = 0;
   if (low->pair_headroom < 0) low->pair_headroom = 0;
   if (low->queue_count < 0) low->queue_count = 0;
@@ -1644,17 +1668,23 @@ static void bound_occupancy(const frame_t *f, occupancy_t *high, occupancy_t *lo
 
 static const char *reason_name(int reason)
 {
-  static const char *names[] = {"admit",     "invalid", "disabled", "shared_pool", "threshold",
-                                "wred",      "headroom", "express_fifo", "express_pool"};
-  if (reason < 0 || reason > 8) return "unknown";
+  static const char *names[] = {"admit",        "invalid",      "disabled",     "shared_pool",
+                                "threshold",    "wred",         "headroom",     "express_fifo",
+                                "express_pool", "express_port", "express_share"};
+  if (reason < 0 || reason >= DROP_REASONS) return "unknown";
   return names[reason];
 }
 
 static int rank_of(int path, int accepted, int reason, int pool)
 {
   if (path == 1) {
-    if (accepted) return 2;
-    return reason == DROP_EXPRESS_FIFO ? 0 : (reason == DROP_EXPRESS_POOL ? 1 : -1);
+    if (accepted) return 3;
+    switch (reason) {
+      case DROP_EXPRESS_FIFO:  return 0;
+      case DROP_EXPRESS_POOL:  return 1;
+      case DROP_EXPRESS_SHARE: return 2;
+      default:                 return -1;
+    }
   }
   if (path == 2) {
     if (accepted) return pool == POOL_HEADROOM ? 1 : 2;
@@ -2215,6 +2245,7 @@ static void clear_state(void)
   memset(port_used, 0, sizeof(port_used));
   memset(port_held, 0, sizeof(port_held));
   memset(express_reserved, 0, sizeof(express_reserved));
+  memset(port_express_used, 0, sizeof(port_express_used));
   memset(pair_shared, 0, sizeof(pair_shared));
   memset(pair_headroom, 0, sizeof(pair_headroom));
   memset(pair_xoff, 0, sizeof(pair_xoff));

@@ -228,8 +228,8 @@ module bqt_tb;
   task automatic finish_test();
     string drops = "";
     drain_messages();
-    for (int r = 1; r <= 8; r++) drops = {drops, $sformatf(" %0d", bqt_model_stat(STAT_DROP_REASON, r))};
-    $display("[%0d] drops by reason 1 to 8:%s", cycle, drops);
+    for (int r = 1; r <= 10; r++) drops = {drops, $sformatf(" %0d", bqt_model_stat(STAT_DROP_REASON, r))};
+    $display("[%0d] drops by reason 1 to 10:%s", cycle, drops);
     $display("[%0d] decisions %0d (ambiguous %0d), admitted %0d, express %0d (worst SOP to SOP %0d cycles, least slack %0d)",
              cycle, bqt_model_stat(STAT_DECISIONS, 0), bqt_model_stat(STAT_AMBIGUOUS, 0),
              bqt_model_stat(STAT_ADMITTED, 0), bqt_model_stat(STAT_EXPRESS_COUNT, 0),
@@ -835,7 +835,7 @@ module bqt_tb;
     for (int p = 0; p < PORTS; p++) begin
       for (int word = 0; word < 'h18; word += 4) reg_read(REG_PORT_STATS + 32 * p + word, data);
     end
-    for (int r = 1; r <= 8; r++) begin
+    for (int r = 1; r <= 10; r++) begin
       reg_read(REG_DROP_COUNT + 8 * r, data);
       reg_read(REG_DROP_COUNT + 8 * r + 4, data);
     end

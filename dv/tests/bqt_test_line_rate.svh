@@ -58,7 +58,7 @@ int        sop_prio_log[$];
 
 // Service bound: the port's scheduled bytes at each service's last start,
 // and whether the service has stayed backlogged since
-localparam int BOUND_WAITING = 4;
+localparam int BOUND_WAITING = 2;
 
 bit        bound_on;
 longint    bound_limit[SERVICES];
@@ -406,7 +406,7 @@ endtask
 
 function automatic longint drops_total();
   longint total = 0;
-  for (int r = 1; r <= 8; r++) total += bqt_model_stat(STAT_DROP_REASON, r);
+  for (int r = 1; r <= 10; r++) total += bqt_model_stat(STAT_DROP_REASON, r);
   return total;
 endfunction
 
