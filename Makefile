@@ -50,13 +50,22 @@ TOP_lossless_1    := lossless 1 +LOSSLESS_CYCLES=25000
 TOP_pause_1       := pause 1 +PAUSE_CYCLES=8000
 TOP_reset_domains_1 := reset_domains 1
 TOP_topology_1    := topology 1 +TOPOLOGY_CYCLES=6000
+TOP_line_rate_3   := line_rate 3 +LR_SIZES=alternate,9216 +LR_MIXES=quad +LR_WINDOW=40000 +LR_SETTLE=10000
+TOP_line_rate_4   := line_rate 4 +LR_SIZES=64 +LR_MIXES=mix16 +LR_WINDOW=100000 +LR_SETTLE=10000
+TOP_line_rate_5   := line_rate 5 +LR_SIZES=alternate +LR_MIXES=mix16 +LR_WINDOW=100000 +LR_SETTLE=10000
+TOP_pause_toggle_1 := pause_toggle 1 +TOGGLE_FIRST=0 +TOGGLE_LAST=39
+TOP_express_disabled_1 := express_disabled 1
 
 # Full-length runs outside CI: name, test, seed and plusargs
-LONG_line_rate    := line_rate 1
-LONG_shaping      := shaping 1
+LONG_line_rate    := line_rate 1 +LR_SIZES=64,65,alternate +LR_MIXES=quad
+LONG_shaping      := shaping 1 +SHAPE_SPAN=360000 +SHAPE_COARSE
 LONG_lossless     := lossless 1
 LONG_pause        := pause 1
 LONG_topology     := topology 1
+LONG_line_rate_large := line_rate 1 +LR_SIZES=1518,9216,mixed +LR_MIXES=quad
+LONG_line_rate_mix16 := line_rate 1 +LR_SIZES=64,65,alternate +LR_MIXES=mix16
+LONG_line_rate_mix16_large := line_rate 1 +LR_SIZES=1518,9216,mixed +LR_MIXES=mix16
+LONG_pause_toggle := pause_toggle 1 +TOGGLE_FIRST=0 +TOGGLE_LAST=95
 
 # Tests that fail today and are listed in the known issues
 KNOWN_FAIL        := top_line_rate_2 top_shaping_1

@@ -3,57 +3,60 @@
 // Pause released around a decision on a port without credit
 // ============================================================================
 
-// Queue index 0 carries priority 3 and index 2 priority 0, so a strict queue
-// of the paused priority sits beside unpaused work
+// Queue index 0 carries priority 3, and indices 2, 3 and 4 carry priorities
+// 0, 1 and 2, so a strict queue of the paused priority sits beside unpaused
+// work
 localparam int TOGGLE_PORT     = 0;
 localparam int TOGGLE_PRIO     = 3;
 localparam int TOGGLE_LIMIT    = 4;
-localparam int TOGGLE_PRIO_MAP = 3 | (1 << 3) | (0 << 6) | (2 << 9) | (4 << 12) | (5 << 15) |
+localparam int TOGGLE_ROUNDS   = 3;
+localparam int TOGGLE_PRIO_MAP = 3 | (4 << 3) | (0 << 6) | (1 << 9) | (2 << 12) | (5 << 15) |
                                  (6 << 18) | (7 << 21);
 
-// The paused strict queue and the unpaused queue of each placement: one
-// service, two services of one site, two sites of one port
-int toggle_paused_queue[3] = '{8 * 0, 8 * 1, 8 * 4};
-int toggle_work_queue[3]   = '{8 * 0 + 2, 8 * 0 + 2, 8 * 0 + 2};
+// The service of the paused strict queue in each placement: the working
+// service itself, another service of its site, a service of another site
+int toggle_paused_service[3] = '{0, 1, 4};
 
-task automatic toggle_fill(input int queue, input int frames, output bqt_frame last);
-  for (int i = 0; i < frames; i++) begin
-    last = frame_of_size(64);
-    send(last, 1, queue, TOGGLE_PRIO, 0);
-  end
+task automatic toggle_fill(input int queue, input int frames);
+  for (int i = 0; i < frames; i++) send(frame_of_size(64), 1, queue, 0, 0);
 endtask
 
-// One release of the pause at the given offset from the acceptance of the
-// first unpaused frame, or a pulse of two cycles when pulse is set
+// Each round pauses priority 3 and the work of the rounds before, makes the
+// port ready with one frame of a new priority, and releases priority 3 at
+// the given offset from that frame's acceptance, for good or for two cycles.
+// A decision that counted priority 3 as paused must not push into its FIFO,
+// so the rounds would overfill it if one did.
 task automatic toggle_once(input int placement, input int offset, input bit pulse);
-  bqt_frame last;
-  bqt_frame work;
-  int       free_cells;
+  bit [NUM_PRIOS-1:0] paused = '0;
+  int                 free_cells;
 
   // No credit left once the first frames of the paused queue have started
   mac_mbps[TOGGLE_PORT] = 0;
-  toggle_fill(toggle_paused_queue[placement], TOGGLE_LIMIT + 12, last);
+  toggle_fill(8 * toggle_paused_service[placement], TOGGLE_LIMIT + 12);
   wait_ingress_empty();
   repeat (150) @(posedge clk);
-  set_pause(TOGGLE_PORT, TOGGLE_PRIO, 1'b1);
-  repeat (20) @(posedge clk);
 
-  // Unpaused work makes the port ready, and the pause is released while its
-  // decision is in flight
-  work = frame_of_size(64);
-  send(work, 2, toggle_work_queue[placement], 0, 0);
-  send(frame_of_size(64), 2, toggle_work_queue[placement], 0, 0);
-  while (work.accept_cycle < 0) @(posedge clk);
-  while (cycle < work.accept_cycle + longint'(offset)) @(posedge clk);
-  pfc_pause[TOGGLE_PORT][TOGGLE_PRIO] <= 1'b0;
-  if (pulse) begin
-    repeat (2) @(posedge clk);
-    pfc_pause[TOGGLE_PORT][TOGGLE_PRIO] <= 1'b1;
+  for (int round = 0; round < TOGGLE_ROUNDS; round++) begin
+    bqt_frame work = frame_of_size(64);
+    paused[TOGGLE_PRIO] = 1'b1;
+    @(posedge clk);
+    pfc_pause[TOGGLE_PORT] <= paused;
+    repeat (20) @(posedge clk);
+    send(work, 2, 2 + round, 0, 0);
+    send(frame_of_size(64), 2, 2 + round, 0, 0);
+    while (work.accept_cycle < 0) @(posedge clk);
+    while (cycle < work.accept_cycle + longint'(offset)) @(posedge clk);
+    pfc_pause[TOGGLE_PORT][TOGGLE_PRIO] <= 1'b0;
+    if (pulse) begin
+      repeat (2) @(posedge clk);
+      pfc_pause[TOGGLE_PORT][TOGGLE_PRIO] <= 1'b1;
+    end
+    repeat (150) @(posedge clk);
+    paused[round] = 1'b1;
   end
-  repeat (150) @(posedge clk);
 
   // Credits again: every frame leaves once and in queue order
-  pfc_pause[TOGGLE_PORT][TOGGLE_PRIO] <= 1'b0;
+  pfc_pause[TOGGLE_PORT] <= '0;
   mac_mbps[TOGGLE_PORT] = 10000;
   wait_drain(20_000);
   reg_peek(REG_FREE_CELLS, free_cells);
@@ -82,7 +85,7 @@ task automatic test_pause_toggle();
     end
     $display("[%0d] pause_toggle: placement %0d done, offsets %0d to %0d", cycle, placement, first, last);
   end
-  $display("[%0d] pause_toggle: %0d releases and pulses, %0d frames admitted", cycle, runs,
+  $display("[%0d] pause_toggle: %0d runs of %0d rounds, %0d frames admitted", cycle, runs, TOGGLE_ROUNDS,
            bqt_model_stat(STAT_ADMITTED, 0));
   drain_and_check();
 endtask
