@@ -477,6 +477,7 @@ task automatic line_rate_prime();
     end
   end
   fast_drain();
+  for (int p = 0; p < PORTS; p++) feed_outstanding[p] = 0;
 endtask
 
 function automatic int largest_frame(input int length);
