@@ -61,7 +61,7 @@ package bqt_pkg;
       bank_cells:         2048,
       max_frame_cells:    144,
       express_depth:      16,
-      desc_depth:         2,
+      desc_depth:         4,
       wred_profiles:      16,
       lossless_classes:   2
   };
@@ -271,6 +271,7 @@ package bqt_pkg;
     logic              valid;
     logic [PORT_W-1:0] port;
     logic [PRIO_W-1:0] prio;
+    logic [LEN_W-1:0]  length;
   } bqt_desc_pop_t;
 
   // Per-service head lengths and more-than-one bits, qm to sched

@@ -109,6 +109,7 @@ module bqt_deq_read
   logic  [      PRIO_W-1:0] s1_prio;
   logic  [LIST_INDEX_W-1:0] s1_index;
   read_t                    s2;
+  logic  [      PRIO_W-1:0] s2_prio;
   beat_t                    beat;
   beat_t                    s3;
   logic                     s3_start;
@@ -307,6 +308,7 @@ module bqt_deq_read
       s1_prio  <= '0;
       s1_index <= '0;
       s2       <= '0;
+      s2_prio  <= '0;
     end else begin
       s1.valid <= pick.valid;
       if (pick.valid) begin
@@ -316,7 +318,8 @@ module bqt_deq_read
       end
       s2.valid <= s1.valid;
       if (s1.valid) begin
-        s2 <= s1;
+        s2      <= s1;
+        s2_prio <= s1_prio;
       end
     end
   end
@@ -343,10 +346,6 @@ module bqt_deq_read
   end
 
   always_comb begin
-    desc_pop       = '0;
-    desc_pop.valid = s1.valid && s1.start && !s1.express;
-    desc_pop.port  = PORT_W'(s1.port);
-    desc_pop.prio  = s1_prio;
     xfree          = '0;
     xfree.valid    = s1.valid && s1.start && s1.express;
     xfree.port     = PORT_W'(s1.port);
@@ -368,6 +367,12 @@ module bqt_deq_read
     beat_timestamp      = s2.start ? head_timestamp : frame_timestamp[s2.port];
     beat_length         = {beat_attr.cells - 1'b1, CELL_SHIFT'(0)} + LEN_W'(beat_attr.last_bytes);
     beat_qid            = s2.express ? EXPRESS_QID + QID_W'(s2.port) : QID_W'(beat_queue);
+
+    desc_pop            = '0;
+    desc_pop.valid      = s2.valid && s2.start && !s2.express;
+    desc_pop.port       = PORT_W'(s2.port);
+    desc_pop.prio       = s2_prio;
+    desc_pop.length     = beat_length;
 
     beat                = '0;
     beat.valid          = s2.valid;
