@@ -95,6 +95,7 @@ module bqt_deq
   logic           [        TS_W-1:0]                   head_timestamp;
 
   logic           [       PORTS-1:0]                   credit_ok;
+  logic           [       PORTS-1:0]                   credit_hungry;
   logic                                                space_ok;
   logic                                                grant_valid;
 
@@ -178,6 +179,7 @@ module bqt_deq
       .head_timestamp (head_timestamp),
       .port_enable    (port_enable),
       .credit_ok      (credit_ok),
+      .credit_hungry  (credit_hungry),
       .xcap_ok        (xcap_ok),
       .space_ok       (space_ok),
       .grant_valid    (grant_valid),
@@ -244,6 +246,7 @@ module bqt_deq
       .take_valid   (issue_valid),
       .take_port    (issue_port),
       .credit_ok    (credit_ok),
+      .credit_hungry(credit_hungry),
       .port_enable  (port_enable)
   );
 

@@ -26,6 +26,7 @@ module bqt_deq_csr
     input  logic                    take_valid,
     input  logic [PORT_INDEX_W-1:0] take_port,
     output logic [       PORTS-1:0] credit_ok,
+    output logic [       PORTS-1:0] credit_hungry,
     output logic [       PORTS-1:0] port_enable
 );
 
@@ -173,7 +174,8 @@ module bqt_deq_csr
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      credit_ok[p] = credits[p] != '0;
+      credit_ok[p]     = credits[p] != '0;
+      credit_hungry[p] = credits[p] > (limit[p] >> 1);
     end
   end
 

@@ -48,6 +48,7 @@ module bqt_deq_read
     // Port state
     input  logic [PORTS-1:0] port_enable,
     input  logic [PORTS-1:0] credit_ok,
+    input  logic [PORTS-1:0] credit_hungry,
     input  logic [PORTS-1:0] xcap_ok,
     input  logic             space_ok,
     output logic             grant_valid,
@@ -249,6 +250,8 @@ module bqt_deq_read
   // ==========================================================================
 
   logic [PORTS-1:0] eligible;
+  logic [PORTS-1:0] hungry;
+  logic [PORTS-1:0] group;
   logic [PORTS-1:0] candidates;
   logic [PORTS-1:0] round_robin_mask;
   logic [PORTS-1:0] round_robin_mask_next;
@@ -257,7 +260,9 @@ module bqt_deq_read
   // Two last-cell reads never follow each other, so releases stay a slot apart
   assign last_blocked = s1.valid && s1.last;
   assign eligible     = offer_valid & {PORTS{space_ok}} & ~(offer_last &{PORTS{last_blocked}});
-  assign candidates   = (|(eligible & round_robin_mask)) ? (eligible & round_robin_mask) : eligible;
+  assign hungry       = eligible & credit_hungry;
+  assign group        = (|hungry) ? hungry : eligible;
+  assign candidates   = (|(group & round_robin_mask)) ? (group & round_robin_mask) : group;
   assign grant_valid  = |eligible;
 
   always_comb begin
