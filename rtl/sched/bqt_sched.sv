@@ -41,6 +41,7 @@ module bqt_sched
     input desc_pop_t                                desc_pop,
     input logic      [CFG.ports-1:0]                port_enable,
     input logic      [CFG.ports-1:0][NUM_PRIOS-1:0] pfc_pause,
+    input logic      [CFG.ports-1:0]                credit_return,
 
     // Register access
     input  csr_req_t csr_req,
@@ -60,7 +61,6 @@ module bqt_sched
   logic             [ SVC_QUEUES-1:0][   PRIO_W-1:0] prio_map;
   logic             [  CFG.ports-1:0][   SITE_W-1:0] port_first;
   logic             [  CFG.ports-1:0][   SITE_W-1:0] port_last;
-  logic             [  CFG.ports-1:0][NUM_PRIOS-1:0] port_room;
   logic             [  CFG.ports-1:0][NUM_PRIOS-1:0] port_mask;
   logic             [  CFG.ports-1:0][NUM_PRIOS-1:0] port_work;
   logic             [  CFG.sites-1:0][NUM_PRIOS-1:0] site_work;
@@ -94,6 +94,7 @@ module bqt_sched
   logic                                              issue_valid;
   logic             [     PORT_W-1:0]                issue_port;
   logic             [     PRIO_W-1:0]                issue_prio;
+  logic             [      LEN_W-1:0]                issue_length;
   logic                                              vmiss;
   site_rewrite_t                                     site_rewrite;
   logic                                              site_state_we;
@@ -196,16 +197,17 @@ module bqt_sched
       .port_cir_ok(port_cir_ok),
       .port_pir_ok(port_pir_ok),
       .pfc_pause  (pfc_pause),
-      .port_work  (port_work),
-      .desc_pop   (desc_pop),
-      .issue_valid(issue_valid),
-      .issue_port (issue_port),
-      .issue_prio (issue_prio),
-      .done_valid (done_valid),
-      .done_port  (done_port),
-      .port_dec   (port_dec),
-      .port_room  (port_room),
-      .port_mask  (port_mask)
+      .port_work    (port_work),
+      .credit_return(credit_return),
+      .desc_pop     (desc_pop),
+      .issue_valid  (issue_valid),
+      .issue_port   (issue_port),
+      .issue_prio   (issue_prio),
+      .issue_length (issue_length),
+      .done_valid   (done_valid),
+      .done_port    (done_port),
+      .port_dec     (port_dec),
+      .port_mask    (port_mask)
   );
 
   bqt_sched_site #(
@@ -282,7 +284,6 @@ module bqt_sched
       .rst_n              (rst_n),
       .queue_dec          (queue_dec),
       .pfc_pause          (pfc_pause),
-      .port_room          (port_room),
       .others_work        (others_work),
       .others_any         (others_any),
       .service_pir_ok     (service_pir_ok),
@@ -292,6 +293,7 @@ module bqt_sched
       .issue_valid        (issue_valid),
       .issue_port         (issue_port),
       .issue_prio         (issue_prio),
+      .issue_length       (issue_length),
       .vmiss              (vmiss),
       .site_rewrite       (site_rewrite),
       .recent_pop_valid   (recent_pop_valid),

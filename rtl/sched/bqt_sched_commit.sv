@@ -17,7 +17,6 @@ module bqt_sched_commit
     // Queue stage and C1 inputs
     input queue_dec_t                                   queue_dec,
     input logic       [   CFG.ports-1:0][NUM_PRIOS-1:0] pfc_pause,
-    input logic       [   CFG.ports-1:0][NUM_PRIOS-1:0] port_room,
     input logic       [   NUM_PRIOS-1:0]                others_work,
     input logic                                         others_any,
     input logic       [CFG.services-1:0]                service_pir_ok,
@@ -29,6 +28,7 @@ module bqt_sched_commit
     output logic                                           issue_valid,
     output logic          [     PORT_W-1:0]                issue_port,
     output logic          [     PRIO_W-1:0]                issue_prio,
+    output logic          [      LEN_W-1:0]                issue_length,
     output logic                                           vmiss,
     output site_rewrite_t                                  site_rewrite,
     output logic          [POP_HISTORY-1:0]                recent_pop_valid,
@@ -68,8 +68,7 @@ module bqt_sched_commit
     port_index = PIDX_W'(queue_dec.port);
     alive = queue_dec.valid && queue_dec.site_found && !queue_dec.site_skip &&
         queue_dec.service_found;
-    commit = queue_dec.valid && queue_dec.pop && !pfc_pause[port_index][queue_dec.prio] &&
-        port_room[port_index][queue_dec.prio];
+    commit = queue_dec.valid && queue_dec.pop && !pfc_pause[port_index][queue_dec.prio];
     popped = '0;
     popped[queue_dec.queue_index] = 1'b1;
     queue_empty = commit && !queue_dec.more;
@@ -95,9 +94,10 @@ module bqt_sched_commit
     charge.service_committed = queue_dec.service_committed;
   end
 
-  assign issue_valid = commit;
-  assign issue_port  = queue_dec.port;
-  assign issue_prio  = queue_dec.prio;
+  assign issue_valid  = commit;
+  assign issue_port   = queue_dec.port;
+  assign issue_prio   = queue_dec.prio;
+  assign issue_length = queue_dec.length;
   assign vmiss       = queue_dec.valid && queue_dec.miss;
 
   // ==========================================================================

@@ -17,6 +17,7 @@ package bqt_sched_pkg;
   localparam int unsigned KIDX_W = 3;
   localparam int unsigned VMISS_W = 32;
   localparam int unsigned POP_HISTORY = 3;
+  localparam int unsigned FRAME_CELLS_W = LEN_W - 5;
 
   localparam logic [QUANTUM_W-1:0] QUANTUM_RESET = 20'd9216;
   localparam logic [DEFICIT_W-1:0] DEFICIT_RESET = 21'd9216;
@@ -81,16 +82,18 @@ package bqt_sched_pkg;
 
   // Port picked, present in S1
   typedef struct packed {
-    logic              valid;
-    logic [PORT_W-1:0] port;
-    logic              committed;
+    logic                 valid;
+    logic [PORT_W-1:0]    port;
+    logic                 committed;
+    logic [NUM_PRIOS-1:0] pause;
   } port_dec_t;
 
   // Site picked, present in V1
   typedef struct packed {
-    logic              valid;
-    logic [PORT_W-1:0] port;
-    logic              port_committed;
+    logic                 valid;
+    logic [PORT_W-1:0]    port;
+    logic                 port_committed;
+    logic [NUM_PRIOS-1:0] pause;
     logic              found;
     logic [SITE_W-1:0] site;
     logic              committed;
@@ -101,6 +104,7 @@ package bqt_sched_pkg;
     logic                  valid;
     logic [PORT_W-1:0]     port;
     logic                  port_committed;
+    logic [NUM_PRIOS-1:0]  pause;
     logic                  site_found;
     logic [SITE_W-1:0]     site;
     logic                  site_committed;
@@ -216,6 +220,13 @@ package bqt_sched_pkg;
       end
     end
     return deficit;
+  endfunction
+
+  // Cells a frame counts for port readiness, at least one
+  function automatic logic [FRAME_CELLS_W-1:0] frame_cells(input logic [LEN_W-1:0] length);
+    logic [FRAME_CELLS_W-1:0] whole;
+    whole = FRAME_CELLS_W'(length[LEN_W-1:6]);
+    return (length[5:0] != '0 || length == '0) ? whole + 1'b1 : whole;
   endfunction
 
   function automatic logic deficit_positive(input logic [DEFICIT_W-1:0] deficit);

@@ -1,6 +1,6 @@
 // ============================================================================
 // bqt_sched_port.sv
-// Port stage, descriptor room and in-flight ports
+// Port readiness, urgency and the port pick
 // ============================================================================
 
 module bqt_sched_port
@@ -20,55 +20,153 @@ module bqt_sched_port
     input logic      [CFG.ports-1:0]                port_pir_ok,
     input logic      [CFG.ports-1:0][NUM_PRIOS-1:0] pfc_pause,
     input logic      [CFG.ports-1:0][NUM_PRIOS-1:0] port_work,
+    input logic      [CFG.ports-1:0]                credit_return,
     input desc_pop_t                                desc_pop,
 
     // Commit
     input logic              issue_valid,
     input logic [PORT_W-1:0] issue_port,
     input logic [PRIO_W-1:0] issue_prio,
+    input logic [ LEN_W-1:0] issue_length,
     input logic              done_valid,
     input logic [PORT_W-1:0] done_port,
 
-    // Decision start and per-priority masks
+    // Decision start and the live pause masks
     output port_dec_t                                port_dec,
-    output logic      [CFG.ports-1:0][NUM_PRIOS-1:0] port_room,
     output logic      [CFG.ports-1:0][NUM_PRIOS-1:0] port_mask
 );
 
   localparam int unsigned PIDX_W = index_width(CFG.ports);
+
+  // Readiness limits, urgency horizon and rate window
+  localparam int unsigned READY_DESCS = 2;
+  localparam int unsigned READY_CELLS = 3;
+  localparam int unsigned HORIZON = 16;
+  localparam int unsigned WINDOW = 256;
+  localparam int unsigned HORIZON_SHIFT = $clog2(WINDOW / HORIZON);
+
   localparam int unsigned DESC_COUNT_W = $clog2(CFG.desc_depth + 1);
+  localparam int unsigned CELL_COUNT_W = FRAME_CELLS_W + DESC_COUNT_W;
+  localparam int unsigned DESC_SUM_W = DESC_COUNT_W + $clog2(NUM_PRIOS);
+  localparam int unsigned CELL_SUM_W = CELL_COUNT_W + $clog2(NUM_PRIOS);
+  localparam int unsigned WINDOW_W = $clog2(WINDOW);
+  localparam int unsigned RATE_W = WINDOW_W + 1;
+  localparam int unsigned URGENT_W = CELL_SUM_W + HORIZON_SHIFT;
+
   localparam logic [DESC_COUNT_W-1:0] DESC_DEPTH = DESC_COUNT_W'(CFG.desc_depth);
+  localparam logic [DESC_SUM_W-1:0] DESC_LIMIT = DESC_SUM_W'(READY_DESCS);
+  localparam logic [CELL_SUM_W-1:0] CELL_LIMIT = CELL_SUM_W'(READY_CELLS);
+
+  assign port_mask = ~pfc_pause;
 
   // ==========================================================================
-  // Descriptor counts
+  // Waiting descriptors and cells per priority
   // ==========================================================================
+
+  logic [FRAME_CELLS_W-1:0] issue_cells;
+  logic [FRAME_CELLS_W-1:0] return_cells;
 
   logic [CFG.ports-1:0][NUM_PRIOS-1:0][DESC_COUNT_W-1:0] desc_count;
+  logic [CFG.ports-1:0][NUM_PRIOS-1:0][CELL_COUNT_W-1:0] cell_count;
   logic [CFG.ports-1:0][NUM_PRIOS-1:0]                   issue_hit;
   logic [CFG.ports-1:0][NUM_PRIOS-1:0]                   return_hit;
 
   always_comb begin
+    issue_cells  = frame_cells(issue_length);
+    return_cells = frame_cells(desc_pop.length);
     for (int unsigned p = 0; p < CFG.ports; p++) begin
       for (int unsigned c = 0; c < NUM_PRIOS; c++) begin
         issue_hit[p][c] = issue_valid && issue_port == PORT_W'(p) && issue_prio == PRIO_W'(c);
         return_hit[p][c] = desc_pop.valid && desc_pop.port == PORT_W'(p) &&
             desc_pop.prio == PRIO_W'(c);
-        port_room[p][c] = desc_count[p][c] < DESC_DEPTH;
       end
     end
-    port_mask = ~pfc_pause & port_room;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       desc_count <= '0;
+      cell_count <= '0;
     end else begin
       for (int unsigned p = 0; p < CFG.ports; p++) begin
         for (int unsigned c = 0; c < NUM_PRIOS; c++) begin
-          if (issue_hit[p][c] && !return_hit[p][c]) begin
-            desc_count[p][c] <= desc_count[p][c] + 1'b1;
-          end else if (return_hit[p][c] && !issue_hit[p][c]) begin
-            desc_count[p][c] <= desc_count[p][c] - 1'b1;
+          desc_count[p][c] <= desc_count[p][c] + DESC_COUNT_W'(issue_hit[p][c]) -
+              DESC_COUNT_W'(return_hit[p][c]);
+          cell_count[p][c] <= cell_count[p][c] +
+              (issue_hit[p][c] ? CELL_COUNT_W'(issue_cells) : '0) -
+              (return_hit[p][c] ? CELL_COUNT_W'(return_cells) : '0);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Unpaused sums, registered with the pause they used
+  // ==========================================================================
+
+  // The sums lag the counts by a cycle. A commit two cycles before the next
+  // pick of its port is still counted, and a late return only holds the port
+  // back. The decision masks with the registered pause as well as the live
+  // one, so it never picks a priority that its sums left out.
+  logic [CFG.ports-1:0][ NUM_PRIOS-1:0] pause_q;
+  logic [CFG.ports-1:0][DESC_SUM_W-1:0] desc_sum_d;
+  logic [CFG.ports-1:0][DESC_SUM_W-1:0] desc_sum_q;
+  logic [CFG.ports-1:0][CELL_SUM_W-1:0] cell_sum_d;
+  logic [CFG.ports-1:0][CELL_SUM_W-1:0] cell_sum_q;
+
+  always_comb begin
+    for (int unsigned p = 0; p < CFG.ports; p++) begin
+      desc_sum_d[p] = '0;
+      cell_sum_d[p] = '0;
+      for (int unsigned c = 0; c < NUM_PRIOS; c++) begin
+        if (!pfc_pause[p][c]) begin
+          desc_sum_d[p] = desc_sum_d[p] + DESC_SUM_W'(desc_count[p][c]);
+          cell_sum_d[p] = cell_sum_d[p] + CELL_SUM_W'(cell_count[p][c]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pause_q    <= '0;
+      desc_sum_q <= '0;
+      cell_sum_q <= '0;
+    end else begin
+      pause_q    <= pfc_pause;
+      desc_sum_q <= desc_sum_d;
+      cell_sum_q <= cell_sum_d;
+    end
+  end
+
+  // ==========================================================================
+  // Port rate from credit returns
+  // ==========================================================================
+
+  logic [ WINDOW_W-1:0]              window_cycle;
+  logic [CFG.ports-1:0]              credit_q;
+  logic [CFG.ports-1:0][RATE_W-1:0] window_beats;
+  logic [CFG.ports-1:0][RATE_W-1:0] rate;
+  logic                              window_end;
+
+  assign window_end = window_cycle == '1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_cycle <= '0;
+      credit_q     <= '0;
+      window_beats <= '0;
+      rate         <= '0;
+    end else begin
+      credit_q <= credit_return;
+      if (init_done) begin
+        window_cycle <= window_cycle + 1'b1;
+        for (int unsigned p = 0; p < CFG.ports; p++) begin
+          if (window_end) begin
+            rate[p]         <= window_beats[p] + RATE_W'(credit_q[p]);
+            window_beats[p] <= '0;
+          end else begin
+            window_beats[p] <= window_beats[p] + RATE_W'(credit_q[p]);
           end
         end
       end
@@ -76,30 +174,35 @@ module bqt_sched_port
   end
 
   // ==========================================================================
-  // Ready ports
+  // Ready and urgent ports
   // ==========================================================================
 
-  logic [CFG.ports-1:0] in_flight;
-  logic [CFG.ports-1:0] ready;
-  logic [CFG.ports-1:0] committed;
+  logic [CFG.ports-1:0][NUM_PRIOS-1:0] pause_sample;
+  logic [CFG.ports-1:0]                in_flight;
+  logic [CFG.ports-1:0]                short_of_work;
+  logic [CFG.ports-1:0]                ready;
+  logic [CFG.ports-1:0]                urgent;
 
   always_comb begin
     for (int unsigned p = 0; p < CFG.ports; p++) begin
+      pause_sample[p] = pause_q[p] | pfc_pause[p];
+      short_of_work[p] = desc_sum_q[p] < DESC_LIMIT && cell_sum_q[p] < CELL_LIMIT;
       ready[p] = init_done && port_enable[p] && port_pir_ok[p] && !in_flight[p] &&
-          (port_work[p] & port_mask[p]) != '0;
+          short_of_work[p] && (port_work[p] & ~pause_sample[p]) != '0;
+      urgent[p] = ready[p] &&
+          {cell_sum_q[p], HORIZON_SHIFT'(0)} < URGENT_W'(rate[p]);
     end
-    committed = ready & port_cir_ok;
   end
 
   // ==========================================================================
-  // Round-robin pick, one per slot
+  // Round-robin pick, urgent ports first, one per slot
   // ==========================================================================
 
   logic              pick_slot;
-  logic [PIDX_W-1:0] committed_ptr;
+  logic [PIDX_W-1:0] urgent_ptr;
   logic [PIDX_W-1:0] ready_ptr;
-  logic              committed_found;
-  logic [PIDX_W-1:0] committed_index;
+  logic              urgent_found;
+  logic [PIDX_W-1:0] urgent_index;
   logic              ready_found;
   logic [PIDX_W-1:0] ready_index;
   logic              pick_valid;
@@ -128,25 +231,26 @@ module bqt_sched_port
     return {any_found, from_found ? from_index : any_index};
   endfunction
 
-  assign {committed_found, committed_index} = round_robin(committed, committed_ptr);
-  assign {ready_found, ready_index}         = round_robin(ready, ready_ptr);
+  assign {urgent_found, urgent_index} = round_robin(urgent, urgent_ptr);
+  assign {ready_found, ready_index}   = round_robin(ready, ready_ptr);
 
-  assign pick_valid                         = pick_slot && ready_found;
-  assign pick_index                         = committed_found ? committed_index : ready_index;
+  assign pick_valid                   = pick_slot && ready_found;
+  assign pick_index                   = urgent_found ? urgent_index : ready_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick_slot     <= 1'b0;
-      committed_ptr <= '0;
-      ready_ptr     <= '0;
-      port_dec      <= '0;
+      pick_slot  <= 1'b0;
+      urgent_ptr <= '0;
+      ready_ptr  <= '0;
+      port_dec   <= '0;
     end else begin
       pick_slot          <= !pick_slot;
       port_dec.valid     <= pick_valid;
       port_dec.port      <= PORT_W'(pick_index);
-      port_dec.committed <= committed_found;
-      if (pick_valid && committed_found) begin
-        committed_ptr <= committed_index + 1'b1;
+      port_dec.committed <= port_cir_ok[pick_index];
+      port_dec.pause     <= pause_sample[pick_index];
+      if (pick_valid && urgent_found) begin
+        urgent_ptr <= urgent_index + 1'b1;
       end else if (pick_valid) begin
         ready_ptr <= ready_index + 1'b1;
       end
@@ -178,16 +282,25 @@ module bqt_sched_port
 `ifndef SYNTHESIS
   logic count_over_depth;
   logic return_unknown;
+  logic return_cells_unknown;
 
   always_comb begin
-    count_over_depth = 1'b0;
-    return_unknown   = 1'b0;
+    count_over_depth     = 1'b0;
+    return_unknown       = 1'b0;
+    return_cells_unknown = 1'b0;
     for (int unsigned p = 0; p < CFG.ports; p++) begin
       for (int unsigned c = 0; c < NUM_PRIOS; c++) begin
         count_over_depth |= desc_count[p][c] > DESC_DEPTH;
         return_unknown |= return_hit[p][c] && desc_count[p][c] == '0 && !issue_hit[p][c];
+        return_cells_unknown |= return_hit[p][c] && !issue_hit[p][c] &&
+            cell_count[p][c] < CELL_COUNT_W'(return_cells);
       end
     end
+  end
+
+  initial begin
+    assert (READY_DESCS <= CFG.desc_depth)
+    else $fatal(1, "port readiness allows more descriptors than a FIFO holds");
   end
 
   bqt_sched_one_decision_per_slot :
@@ -202,10 +315,25 @@ module bqt_sched_port
   assert property (@(posedge clk) disable iff (!rst_n) !return_unknown)
   else $error("descriptor returned that was never issued");
 
-  bqt_sched_issue_with_room :
+  bqt_sched_desc_pop_cells_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) !return_cells_unknown)
+  else $error("descriptor returned more cells than were issued");
+
+  bqt_sched_commit_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   issue_valid |-> port_room[PIDX_W'(issue_port)][issue_prio])
-  else $error("descriptor issued without room");
+                   issue_valid |-> desc_count[PIDX_W'(issue_port)][issue_prio] < DESC_DEPTH)
+  else $error("commit found the FIFO of port %0d priority %0d full", issue_port, issue_prio);
+
+  bqt_sched_commit_below_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   issue_valid |->
+                   desc_count[PIDX_W'(issue_port)][issue_prio] < DESC_COUNT_W'(READY_DESCS))
+  else $error("commit to port %0d priority %0d beyond the readiness limit", issue_port,
+              issue_prio);
+
+  bqt_sched_pick_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> ready[pick_index])
+  else $error("port picked that is not ready");
 
   bqt_sched_port_single_flight :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> !in_flight[pick_index])

@@ -48,7 +48,8 @@ module bqt_sched_queue
         service_dec.found;
     cfg = alive ? service_cfg : '0;
     state = alive ? service_state : '0;
-    eligible = service_dec.queues & prios_to_queues(port_mask[PIDX_W'(service_dec.port)], prio_map);
+    eligible = service_dec.queues &
+        prios_to_queues(port_mask[PIDX_W'(service_dec.port)] & ~service_dec.pause, prio_map);
     collision = 1'b0;
     for (int unsigned i = 0; i < POP_HISTORY; i++) begin
       collision |= recent_pop_valid[i] && recent_pop_service[i] == service_dec.service;

@@ -58,7 +58,7 @@ module bqt_sched_service
     cfg        = site_valid ? site_cfg : '0;
     state      = site_valid ? site_state : '0;
     skip       = site_valid && !site_dec.committed && !deficit_positive(state.deficit);
-    queue_mask = prios_to_queues(port_mask[PIDX_W'(site_dec.port)], prio_map);
+    queue_mask = prios_to_queues(port_mask[PIDX_W'(site_dec.port)] & ~site_dec.pause, prio_map);
     for (int unsigned v = 0; v < CFG.services; v++) begin
       eligible[v] = SERVICE_W'(v) >= cfg.first && SERVICE_W'(v) <= cfg.last &&
           service_pir_ok[v] && (nonempty[v*SVC_QUEUES+:SVC_QUEUES] & queue_mask) != '0;
@@ -125,6 +125,7 @@ module bqt_sched_service
       service_dec.valid          <= v1_dec.valid;
       service_dec.port           <= v1_dec.port;
       service_dec.port_committed <= v1_dec.port_committed;
+      service_dec.pause          <= v1_dec.pause;
       service_dec.site_found     <= v1_site;
       service_dec.site           <= v1_dec.site;
       service_dec.site_committed <= v1_dec.committed;

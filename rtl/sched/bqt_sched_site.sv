@@ -71,7 +71,7 @@ module bqt_sched_site
     port_index = PIDX_W'(port_dec.port);
     first      = port_first[port_index];
     last       = port_last[port_index];
-    mask       = port_mask[port_index];
+    mask       = port_mask[port_index] & ~port_dec.pause;
     for (int unsigned s = 0; s < CFG.sites; s++) begin
       eligible[s] = SITE_W'(s) >= first && SITE_W'(s) <= last && site_pir_ok[s] &&
           (site_work[s] & mask) != '0;
@@ -125,6 +125,7 @@ module bqt_sched_site
       site_dec.valid          <= s1_dec.valid;
       site_dec.port           <= s1_dec.port;
       site_dec.port_committed <= s1_dec.committed;
+      site_dec.pause          <= s1_dec.pause;
       site_dec.found          <= s1_dec.valid && excess_found;
       site_dec.site           <= site_read_index;
       site_dec.committed      <= committed_found;

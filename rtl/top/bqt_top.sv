@@ -289,6 +289,7 @@ module bqt_top
       .desc_pop      (desc_pop),
       .port_enable   (port_enable),
       .pfc_pause     (pause_q),
+      .credit_return (credit_return),
       .csr_req       (sched_csr_req),
       .csr_rsp       (sched_csr_rsp)
   );
