@@ -6,7 +6,8 @@
 module bqt_sched_pick #(
     parameter int unsigned COUNT   = 256,
     parameter int unsigned GROUP   = 16,
-    parameter int unsigned INDEX_W = 8
+    parameter int unsigned INDEX_W = 8,
+    parameter int unsigned DATA_W  = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,12 +17,15 @@ module bqt_sched_pick #(
     input logic [  COUNT-1:0] eligible,
     input logic [INDEX_W-1:0] committed_ptr,
     input logic [INDEX_W-1:0] excess_ptr,
+    input logic [  COUNT-1:0][DATA_W-1:0] data,
 
     // Result one cycle later
     output logic               committed_found,
     output logic [INDEX_W-1:0] committed_index,
     output logic               excess_found,
-    output logic [INDEX_W-1:0] excess_index
+    output logic [INDEX_W-1:0] excess_index,
+    output logic [ DATA_W-1:0] committed_data,
+    output logic [ DATA_W-1:0] excess_data
 );
 
   localparam int unsigned GROUPS = (COUNT + GROUP - 1) / GROUP;
@@ -29,38 +33,46 @@ module bqt_sched_pick #(
   localparam int unsigned LOW_W = (GROUP > 1) ? $clog2(GROUP) : 1;
 
   typedef struct packed {
-    logic             from_any;
-    logic [LOW_W-1:0] from_low;
-    logic             any;
-    logic [LOW_W-1:0] low;
+    logic              from_any;
+    logic [LOW_W-1:0]  from_low;
+    logic [DATA_W-1:0] from_data;
+    logic              any;
+    logic [LOW_W-1:0]  low;
+    logic [DATA_W-1:0] data;
   } group_t;
 
   // ==========================================================================
   // Level 1 group results
   // ==========================================================================
 
-  logic   [ SLOTS-1:0] committed_slots;
-  logic   [ SLOTS-1:0] eligible_slots;
-  logic   [ SLOTS-1:0] committed_from;
-  logic   [ SLOTS-1:0] excess_from;
-
-  group_t [GROUPS-1:0] committed_group_d;
-  group_t [GROUPS-1:0] committed_group_q;
-  group_t [GROUPS-1:0] excess_group_d;
-  group_t [GROUPS-1:0] excess_group_q;
+  // Each group also registers the data of its two winners, so that the
+  // second level selects among groups only and no full-width select follows
+  // the pick.
+  logic   [ SLOTS-1:0]              committed_slots;
+  logic   [ SLOTS-1:0]              eligible_slots;
+  logic   [ SLOTS-1:0][DATA_W-1:0] data_slots;
+  logic   [ SLOTS-1:0]              committed_from;
+  logic   [ SLOTS-1:0]              excess_from;
+  group_t [GROUPS-1:0]              committed_group_d;
+  group_t [GROUPS-1:0]              committed_group_q;
+  group_t [GROUPS-1:0]              excess_group_d;
+  group_t [GROUPS-1:0]              excess_group_q;
 
   function automatic group_t scan_group(input logic [GROUP-1:0] candidates,
-                                        input logic [GROUP-1:0] from);
+                                        input logic [GROUP-1:0] from,
+                                        input logic [GROUP-1:0][DATA_W-1:0] values);
     group_t result;
     result = '0;
     for (int i = GROUP - 1; i >= 0; i--) begin
       if (candidates[i]) begin
-        result.any = 1'b1;
-        result.low = LOW_W'(i);
+        result.any  = 1'b1;
+        result.low  = LOW_W'(i);
+        result.data = values[i];
       end
       if (candidates[i] && from[i]) begin
-        result.from_any = 1'b1;
-        result.from_low = LOW_W'(i);
+        result.from_any  = 1'b1;
+        result.from_low  = LOW_W'(i);
+        result.from_data = values[i];
       end
     end
     return result;
@@ -69,14 +81,20 @@ module bqt_sched_pick #(
   always_comb begin
     committed_slots = SLOTS'(committed);
     eligible_slots  = SLOTS'(eligible);
+    data_slots      = '0;
+    for (int unsigned i = 0; i < COUNT; i++) begin
+      data_slots[i] = data[i];
+    end
     for (int unsigned i = 0; i < SLOTS; i++) begin
       committed_from[i] = (i >= 32'(committed_ptr));
       excess_from[i]    = (i >= 32'(excess_ptr));
     end
     for (int unsigned g = 0; g < GROUPS; g++) begin
-      committed_group_d[g] =
-          scan_group(committed_slots[g*GROUP+:GROUP], committed_from[g*GROUP+:GROUP]);
-      excess_group_d[g] = scan_group(eligible_slots[g*GROUP+:GROUP], excess_from[g*GROUP+:GROUP]);
+      committed_group_d[g] = scan_group(committed_slots[g*GROUP+:GROUP],
+                                        committed_from[g*GROUP+:GROUP],
+                                        data_slots[g*GROUP+:GROUP]);
+      excess_group_d[g] = scan_group(eligible_slots[g*GROUP+:GROUP], excess_from[g*GROUP+:GROUP],
+                                     data_slots[g*GROUP+:GROUP]);
     end
   end
 
@@ -94,30 +112,37 @@ module bqt_sched_pick #(
   // Level 2 first group from the pointer, with wrap
   // ==========================================================================
 
-  function automatic logic [INDEX_W:0] pick_group(input group_t [GROUPS-1:0] groups);
+  function automatic logic [INDEX_W+DATA_W:0] pick_group(input group_t [GROUPS-1:0] groups);
     logic               from_found;
     logic [INDEX_W-1:0] from_index;
+    logic [ DATA_W-1:0] from_data;
     logic               any_found;
     logic [INDEX_W-1:0] any_index;
+    logic [ DATA_W-1:0] any_data;
     from_found = 1'b0;
     from_index = '0;
+    from_data  = '0;
     any_found  = 1'b0;
     any_index  = '0;
+    any_data   = '0;
     for (int g = GROUPS - 1; g >= 0; g--) begin
       if (groups[g].from_any) begin
         from_found = 1'b1;
         from_index = INDEX_W'(g * GROUP + int'(groups[g].from_low));
+        from_data  = groups[g].from_data;
       end
       if (groups[g].any) begin
         any_found = 1'b1;
         any_index = INDEX_W'(g * GROUP + int'(groups[g].low));
+        any_data  = groups[g].data;
       end
     end
-    return {from_found | any_found, from_found ? from_index : any_index};
+    return {from_found | any_found, from_found ? from_index : any_index,
+            from_found ? from_data : any_data};
   endfunction
 
-  assign {committed_found, committed_index} = pick_group(committed_group_q);
-  assign {excess_found, excess_index}       = pick_group(excess_group_q);
+  assign {committed_found, committed_index, committed_data} = pick_group(committed_group_q);
+  assign {excess_found, excess_index, excess_data}          = pick_group(excess_group_q);
 
   // ==========================================================================
   // Assertions

@@ -94,12 +94,14 @@ module bqt_sched_service
   logic                 excess_found;
   logic [SERVICE_W-1:0] excess_index;
   logic                 v1_site;
-  logic [   VIDX_W-1:0] pick_index;
+  logic [SVC_QUEUES-1:0] committed_queues;
+  logic [SVC_QUEUES-1:0] excess_queues;
 
   bqt_sched_pick #(
       .COUNT  (CFG.services),
       .GROUP  (GROUP),
-      .INDEX_W(SERVICE_W)
+      .INDEX_W(SERVICE_W),
+      .DATA_W (SVC_QUEUES)
   ) u_pick (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -107,16 +109,18 @@ module bqt_sched_service
       .eligible       (eligible),
       .committed_ptr  (state.committed_ptr),
       .excess_ptr     (state.excess_ptr),
+      .data           (nonempty),
       .committed_found(committed_found),
       .committed_index(committed_index),
       .excess_found   (excess_found),
-      .excess_index   (excess_index)
+      .excess_index   (excess_index),
+      .committed_data (committed_queues),
+      .excess_data    (excess_queues)
   );
 
   assign v1_site            = v1_dec.valid && v1_dec.found;
   assign service_read       = v1_site && excess_found;
   assign service_read_index = committed_found ? committed_index : excess_index;
-  assign pick_index         = VIDX_W'(service_read_index);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,7 +140,7 @@ module bqt_sched_service
       service_dec.service        <= service_read_index;
       service_dec.committed      <= committed_found;
       service_dec.miss           <= v1_site && !v1_skip && !excess_found;
-      service_dec.queues         <= nonempty[32'(pick_index)*SVC_QUEUES+:SVC_QUEUES];
+      service_dec.queues         <= committed_found ? committed_queues : excess_queues;
     end
   end
 
@@ -200,11 +204,22 @@ module bqt_sched_service
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic [CFG.services-1:0] eligible_q;
+  logic [    CFG.services-1:0]                 eligible_q;
+  logic [cfg_queues(CFG)-1:0]                  nonempty_q;
+  logic [        SVC_QUEUES-1:0]               picked_queues;
 
   always_ff @(posedge clk) begin
     eligible_q <= eligible;
+    nonempty_q <= nonempty;
   end
+
+  assign picked_queues = committed_found ? committed_queues : excess_queues;
+
+  bqt_sched_service_queues_of_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   service_read |-> picked_queues ==
+                   nonempty_q[32'(service_read_index)*SVC_QUEUES+:SVC_QUEUES])
+  else $error("queue vector of the picked service is not its own");
 
   bqt_sched_service_in_site_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -213,7 +228,7 @@ module bqt_sched_service
   else $error("service picked outside its site range");
 
   bqt_sched_service_has_work :
-  assert property (@(posedge clk) disable iff (!rst_n) service_read |-> eligible_q[pick_index])
+  assert property (@(posedge clk) disable iff (!rst_n) service_read |-> eligible_q[VIDX_W'(service_read_index)])
   else $error("service picked without eligible work");
 `endif
 

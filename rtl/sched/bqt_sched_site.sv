@@ -98,6 +98,10 @@ module bqt_sched_site
   logic              excess_found;
   logic [SITE_W-1:0] excess_index;
 
+  // The site pick carries no data
+  logic unused_committed_data;
+  logic unused_excess_data;
+
   bqt_sched_pick #(
       .COUNT  (CFG.sites),
       .GROUP  (GROUP),
@@ -109,10 +113,13 @@ module bqt_sched_site
       .eligible       (eligible),
       .committed_ptr  (committed_ptr[port_index]),
       .excess_ptr     (excess_ptr[port_index]),
+      .data           ('0),
       .committed_found(committed_found),
       .committed_index(committed_index),
       .excess_found   (excess_found),
-      .excess_index   (excess_index)
+      .excess_index   (excess_index),
+      .committed_data (unused_committed_data),
+      .excess_data    (unused_excess_data)
   );
 
   assign site_read       = s1_dec.valid && excess_found;
