@@ -497,7 +497,7 @@ table.
      - 2
      - Waiting descriptors in unpaused priorities below which a port is ready
    * - L
-     - 4
+     - 3
      - Waiting cells in unpaused priorities below which a port is ready
    * - H
      - 16 cycles

@@ -86,12 +86,13 @@ The following table gives the timing of the packet path.
        earlier pop. qm produces ``desc`` within eight cycles, in pop order.
    * - ``desc``
      - qm to deq
-     - Always accepted. sched counts per port and priority the descriptors it
-       has issued and ``desc_pop`` returns, so a FIFO never overflows.
+     - Always accepted. sched counts per port and priority the descriptors and
+       cells it has issued and ``desc_pop`` returns. Port readiness keeps each
+       count below the FIFO depth, and an assertion checks it at every commit.
    * - ``desc_pop``
      - deq to sched
-     - One pulse when a descriptor leaves its port and priority FIFO at the
-       start of its frame.
+     - One pulse, with the frame length, in the cycle after a descriptor
+       leaves its port and priority FIFO at the start of its frame.
    * - ``xdesc``, ``xfree``
      - adm and deq
      - ``xdesc`` at EOP of an admitted express frame, always accepted because
@@ -162,9 +163,10 @@ The following rules were settled in the design and hold in every unit.
      - Rule
    * - Pause and queued descriptors
      - Each port has one descriptor FIFO per egress priority, of depth
-       ``CFG.desc_depth``. sched tests room per port and priority. At the
-       start of a frame deq takes the oldest descriptor whose priority is not
-       paused at that moment.
+       ``CFG.desc_depth``. Room is not an eligibility term. A port is ready
+       only while its unpaused priorities hold fewer than K descriptors, so a
+       commit always finds room. At the start of a frame deq takes the oldest
+       descriptor whose priority is not paused at that moment.
    * - Two releases a slot
      - deq never reads the last cell of a frame in the cycle after another
        last-cell read.
@@ -183,3 +185,83 @@ The following rules were settled in the design and hold in every unit.
      - Every port is disabled after reset. Enabling a port loads its credit
        count with the configured limit. Returns on a disabled port are
        ignored. Software flushes the MAC transmit FIFO before enabling.
+
+3. Scheduler
+============
+
+3.1 Decision pipeline
+---------------------
+
+A decision takes seven cycles from the port pick to the table writes, and a
+new decision starts every slot. The stages are given in the following table,
+with cycle *t* the first cycle of the site stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - *t* - 1
+     - P
+     - Port pick from the registered readiness, the pause sample taken
+   * - *t*, *t* + 1
+     - S1, S2
+     - Site search in groups of 16, then the pick and the site table read
+   * - *t* + 2, *t* + 3
+     - V1, V2
+     - Service search in groups of 32, each group registering the queue
+       vectors of its winners, then the pick among groups, the service table
+       read and the head request
+   * - *t* + 4
+     - Q
+     - Strict priority, then DWRR from the queue pointer, with the head
+       lengths
+   * - *t* + 5
+     - C1
+     - Pop, shaper charge, descriptor count, site work rewrite, deficit
+       charges
+   * - *t* + 6
+     - C2
+     - Turn ends, site and service table writes, site pointers, port free
+
+The port's next pick can be in cycle *t* + 7. By then the descriptor count
+holds the commit, the port PIR conformance reflects the charge, and the port
+work vector holds the site rewritten at C1 with the service conformance after
+its charge. The readiness test therefore sees the previous decision as done
+without a separate bypass.
+
+3.2 Port stage
+--------------
+
+The port stage keeps, per port and priority, the descriptors and cells issued
+at C1 and not yet returned by ``desc_pop``. Their sums over the priorities not
+paused are registered every cycle together with the pause vector they used,
+which keeps the adder tree out of the pick. The pick masks with that
+registered pause ORed with the live vector, so a priority that the sums left
+out is never picked. A late return only holds a port back for a cycle.
+
+The rate of each port is the count of its ``credit_return`` pulses in the
+latest 256-cycle window. A ready port is urgent when 16 times its waiting
+cells is below that count. The pick takes the next urgent port in round robin,
+or else the next ready port, and each group has its own pointer. With the
+values of the specification (K = 2, L = 3) a 25 Gb/s port of 64 or 65-byte
+frames is urgent whenever it is ready, and 1 and 10 Gb/s ports only when their
+FIFOs are empty.
+
+The queue vector of the picked service comes from the group registers of V1
+rather than from a select of all 8,192 non-empty bits after the pick. It is
+one cycle older than the pick, which is safe because a service is popped only
+by decisions of its own port, and the previous one committed two cycles before
+V1.
+
+3.3 Read grant
+--------------
+
+The dequeue engine grants one cell read a cycle among the ports that offer
+one. Ports whose credit count is above half their limit are granted first,
+and each group is served in round robin. A port that is sending at its rate
+holds few credits, so the preference goes to ports whose MAC FIFO is running
+low. Without it, a 25 Gb/s port of 65-byte frames, which needs a cell read
+every 4.9 cycles against the limit of one every four, loses grants to slower
+ports and falls to about 90% of its rate.
