@@ -71,7 +71,7 @@ module bqt_sched_site
     port_index = PIDX_W'(port_dec.port);
     first      = port_first[port_index];
     last       = port_last[port_index];
-    mask       = port_mask[port_index];
+    mask       = port_mask[port_index] & ~port_dec.pause;
     for (int unsigned s = 0; s < CFG.sites; s++) begin
       eligible[s] = SITE_W'(s) >= first && SITE_W'(s) <= last && site_pir_ok[s] &&
           (site_work[s] & mask) != '0;
@@ -98,6 +98,10 @@ module bqt_sched_site
   logic              excess_found;
   logic [SITE_W-1:0] excess_index;
 
+  // The site pick carries no data
+  logic unused_committed_data;
+  logic unused_excess_data;
+
   bqt_sched_pick #(
       .COUNT  (CFG.sites),
       .GROUP  (GROUP),
@@ -109,10 +113,13 @@ module bqt_sched_site
       .eligible       (eligible),
       .committed_ptr  (committed_ptr[port_index]),
       .excess_ptr     (excess_ptr[port_index]),
+      .data           ('0),
       .committed_found(committed_found),
       .committed_index(committed_index),
       .excess_found   (excess_found),
-      .excess_index   (excess_index)
+      .excess_index   (excess_index),
+      .committed_data (unused_committed_data),
+      .excess_data    (unused_excess_data)
   );
 
   assign site_read       = s1_dec.valid && excess_found;
@@ -125,6 +132,7 @@ module bqt_sched_site
       site_dec.valid          <= s1_dec.valid;
       site_dec.port           <= s1_dec.port;
       site_dec.port_committed <= s1_dec.committed;
+      site_dec.pause          <= s1_dec.pause;
       site_dec.found          <= s1_dec.valid && excess_found;
       site_dec.site           <= site_read_index;
       site_dec.committed      <= committed_found;
