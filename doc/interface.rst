@@ -670,9 +670,9 @@ The bound holds while no site or service of the port has a CIR rate, no PIR
 bucket among them is negative, and the priority of the service is not
 paused. A deficit starts at 9,216 after reset, and keeps the previous quantum
 after a quantum write, until the node's next turn ends or the node becomes
-empty. Until then, the deficit it holds takes the place of Q in the sums
-for that node. With 16 sites a port, four services a site and every quantum and M at
-64 bytes, B is 381 + 7 x 15 x 127 = 13,716 bytes.
+empty. Until then, the deficit it holds takes the place of Q in the sums for
+that node. With 16 sites a port, four services a site and every quantum and M
+at 64 bytes, B is 381 + 7 x 15 x 127 = 13,716 bytes.
 
 7. Shaping
 ==========
