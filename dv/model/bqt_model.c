@@ -295,6 +295,7 @@ static int      history_pos[MAX_PORTS];
 static int      port_mbps[MAX_PORTS];
 static int      port_used[MAX_PORTS];
 static int      port_held[MAX_PORTS];
+static uint64_t port_held_since[MAX_PORTS];
 static int      latency_check;
 static int64_t  express_worst;
 static int64_t  express_slack = INT64_MAX;
@@ -524,17 +525,23 @@ static int port_limit(int port)
 
 // Reads take credits, so cells read and not yet presented are bounded by the
 // credits not held in the MAC FIFO. Two beats are added for the cycle of
-// credit return latency and the order of the testbench's monitors.
+// credit return latency and the order of the testbench's monitors, unless
+// the MAC FIFO has been full for long enough that no return can be in flight.
+#define HELD_SETTLED 4
+
 static int read_ahead(int port)
 {
   int limit = port_limit(port);
-  int bound = limit - port_held[port] + 2;
+  int full  = port_held[port] >= limit && model_now - port_held_since[port] >= HELD_SETTLED;
+  int slack = full ? 0 : 2;
+  int bound = limit - port_held[port] + slack;
   return bound < limit ? bound : limit;
 }
 
 void bqt_model_mac_held(int port, int held)
 {
   if (port >= 0 && port < MAX_PORTS) {
+    if (held != port_held[port]) port_held_since[port] = model_now;
     port_held[port] = held;
   }
 }
@@ -2244,6 +2251,7 @@ static void clear_state(void)
   memset(history, 0, sizeof(history));
   memset(port_used, 0, sizeof(port_used));
   memset(port_held, 0, sizeof(port_held));
+  memset(port_held_since, 0, sizeof(port_held_since));
   memset(express_reserved, 0, sizeof(express_reserved));
   memset(port_express_used, 0, sizeof(port_express_used));
   memset(pair_shared, 0, sizeof(pair_shared));

@@ -732,6 +732,17 @@ module bqt_tb;
     port_enabled[port] = 0;
   endtask
 
+  // The port starts one regular frame with its only credit and then holds
+  // it, so frames queued for it stay queued while it is enabled
+  task automatic hold_express_port(input int port);
+    int seen = egress_eops[port];
+    enable_port(port, 10000, 1);
+    mac_mbps[port] = 0;
+    send(frame_of_size(64), 12, 512 * port + 2, 0, 0);
+    while (egress_eops[port] == seen) @(posedge clk);
+    repeat (64) @(posedge clk);
+  endtask
+
   function automatic bqt_frame new_frame(input int kind, input int length = 0);
     int       index = frame_library.pick(kind, length);
     bqt_frame f;

@@ -18,8 +18,12 @@ task automatic test_admission();
   int lossless_pair   = 2 * 9 + 0;
   int reasons[6]      = '{3, 4, 5, 6, 7, 8};
 
-  // Ports 4 to 8 stay disabled so nothing is released while pools fill
+  // Ports 4, 5 and 8 stay disabled and ports 6 and 7 hold their only credit,
+  // so nothing is released while pools fill. Express frames need an enabled
+  // port.
   ingress_idle_percent = 0;
+  hold_express_port(6);
+  hold_express_port(7);
 
   // Shared pool at its limit
   reg_write(ADM_SHARED_LIM, 600);
@@ -84,7 +88,10 @@ task automatic test_admission();
 
   // Let everything leave
   reg_write(ADM_EXPRESS_LIM, 2048);
-  for (int p = 4; p <= 8; p++) enable_port(p, 10000);
+  for (int p = 4; p <= 8; p++) begin
+    if (p == 6 || p == 7) mac_mbps[p] = 10000;
+    else enable_port(p, 10000);
+  end
   drain_and_check();
   foreach (reasons[i]) expect_drops(reasons[i]);
   if (pfc_xoff[9][3] !== 1'b0) tb_error("pfc_xoff of port 9 priority 3 still asserted after drain");

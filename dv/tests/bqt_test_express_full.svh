@@ -3,17 +3,6 @@
 // One-beat express frames into a full express FIFO, pool and port share
 // ============================================================================
 
-// Each port starts one regular frame with its only credit and then holds
-// it, so its express frames stay queued and every decision here is exact
-task automatic hold_express_port(input int port);
-  int seen = egress_eops[port];
-  enable_port(port, 10000, 1);
-  mac_mbps[port] = 0;
-  send(frame_of_size(64), 12, 512 * port + 2, 0, 0);
-  while (egress_eops[port] == seen) @(posedge clk);
-  repeat (64) @(posedge clk);
-endtask
-
 task automatic send_express_burst(input int ports[$], input int frames);
   for (int n = 0; n < frames; n++) begin
     send(new_frame(n % 2 != 0 ? KIND_DELAY_REQ : KIND_SYNC, 64), 12, EXPRESS_BASE + ports[n % ports.size()], 7, 0);
@@ -80,12 +69,7 @@ task automatic test_express_full();
   reg_write(ADM_EXPRESS_MAX, 2048);
   foreach (held[i]) mac_mbps[held[i]] = 10000;
   drain_and_check();
-  // The model allows each enabled port a read ahead of its credit limit, so
-  // it cannot rule out that the first waiting frame of a held port had
-  // started, and calls those decisions ambiguous. The drop counts above are
-  // exact, so they carry the check.
-  $display("[%0d] express_full: %0d decisions ambiguous to the model", cycle,
-           bqt_model_stat(STAT_AMBIGUOUS, 0));
+  if (bqt_model_stat(STAT_AMBIGUOUS, 0) != 0) tb_error("express_full: admission decisions were ambiguous");
   if (bqt_model_stat(STAT_EXPRESS_COUNT, 0) != bqt_model_stat(STAT_ADMITTED, 0) - regular) begin
     tb_error($sformatf("express_full: %0d express frames left, %0d admitted",
                        bqt_model_stat(STAT_EXPRESS_COUNT, 0), bqt_model_stat(STAT_ADMITTED, 0) - regular));

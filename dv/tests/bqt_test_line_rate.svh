@@ -467,17 +467,21 @@ task automatic line_rate_quanta(input int quantum);
   line_quantum = quantum;
 endtask
 
-// One frame through every service and a drain, so that every node has
-// emptied since its quantum was written and its deficit is at most the quantum
-task automatic line_rate_prime();
-  for (int p = 0; p < PORTS; p++) begin
-    for (int i = 0; i < feed_port_queues[p].size(); i++) begin
-      int queue = feed_port_queues[p][i];
-      track_send(make_frame(64), queue % PORTS, queue, 0, 0);
-    end
-  end
+// One frame through each queue and a drain. Every deficit starts at 9,216
+// after reset, and a node's deficit falls to at most its quantum only when
+// the node empties, so this comes after the quanta are written.
+task automatic prime_queues(input int queues[$]);
+  foreach (queues[i]) track_send(make_frame(64), queues[i] % PORTS, queues[i], 0, 0);
   fast_drain();
   for (int p = 0; p < PORTS; p++) feed_outstanding[p] = 0;
+endtask
+
+task automatic line_rate_prime();
+  int queues[$];
+  for (int p = 0; p < PORTS; p++) begin
+    foreach (feed_port_queues[p][i]) queues.push_back(feed_port_queues[p][i]);
+  end
+  prime_queues(queues);
 endtask
 
 function automatic int largest_frame(input int length);

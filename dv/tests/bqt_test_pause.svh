@@ -209,12 +209,23 @@ task automatic test_pause();
     for (int k = 2; k < 8; k++) reg_write(SCH_QUEUE_QUANT + 4 * (8 * v + k), PAUSE_QUANTUM);
   end
   feed_longest = PAUSE_LONGEST;
+  begin
+    int queues[$];
+    for (int v = 0; v < PAUSE_SERVICES; v++) begin
+      for (int k = 0; k < 8; k++) queues.push_back(8 * v + k);
+    end
+    for (int v = 64; v < 80; v++) queues.push_back(8 * v + 2);
+    prime_queues(queues);
+  end
+
+  // A strict queue must not run dry while its refills travel back through
+  // ingress, or the queues below it are served in the gap
   for (int v = 0; v < PAUSE_SERVICES; v++) begin
-    for (int k = 0; k < 8; k++) feed_depth[8*v+k] = 4;
+    for (int k = 0; k < 8; k++) feed_depth[8*v+k] = k < 2 ? 12 : 6;
   end
   for (int v = 64; v < 80; v++) feed_depth[8*v+2] = 4;
   feed_start();
-  repeat (10_000) @(posedge clk);
+  repeat (15_000) @(posedge clk);
 
   // Nothing paused: strict queue 0 of every service takes the port
   pause_measure("none paused", measure);

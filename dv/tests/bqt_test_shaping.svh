@@ -463,6 +463,13 @@ task automatic test_shaping();
                                    shaped[i] == SERVICE_NODE + 134 ? 64 : 1518;
   end
 
+  // Deficits down to the new quanta before the backlog builds
+  begin
+    int queues[$];
+    foreach (shape_lengths[queue]) queues.push_back(queue);
+    prime_queues(queues);
+  end
+
   // Traffic, 1 Gb/s of 1518-byte express frames on port 0
   feed_start();
   shape_express_on = 1;

@@ -10,7 +10,7 @@ task automatic read_random_counter(input int queues[$]);
   int pick = $urandom_range(9);
 
   if (pick < 2) begin
-    addr = REG_DROP_COUNT + 8 * $urandom_range(1, 8);
+    addr = REG_DROP_COUNT + 8 * $urandom_range(1, 10);
   end else if (pick < 5) begin
     addr = REG_PORT_STATS + 32 * $urandom_range(4) + 8 * $urandom_range(2);
   end else begin
@@ -22,6 +22,7 @@ endtask
 
 task automatic test_stats();
   localparam int HOLD_PORT     = 4;
+  localparam int OFF_PORT      = 12;
   localparam int LOSSLESS_PRIO = 6;
   localparam int LOSSLESS_IN   = 5;
   localparam int PHASE         = 30_000;
@@ -44,6 +45,11 @@ task automatic test_stats();
     enable_port(p, 25000);
     for (int i = 0; i < 4; i++) lossy_queues.push_back(512 * p + 9 * i);
   end
+
+  // The held port keeps its express frames, which fill its FIFO and, in the
+  // short phase, the pool, while express frames for a disabled port are
+  // dropped
+  hold_express_port(HOLD_PORT);
 
   // Sources of drops for reasons 2 to 6
   reg_write(ADM_SHARED_LIM, 3000);
@@ -88,7 +94,8 @@ task automatic test_stats();
         end else if (roll < 25) begin
           send(f, LOSSLESS_IN, lossless_queue, LOSSLESS_PRIO, 0);
         end else if (roll < 30) begin
-          send(new_frame(KIND_SYNC, 64), 6 + port, EXPRESS_BASE + (roll < 27 ? HOLD_PORT : port), 7, 0);
+          send(new_frame(KIND_SYNC, 64), 6 + port,
+               EXPRESS_BASE + (roll < 27 ? HOLD_PORT : roll == 29 ? OFF_PORT : port), 7, 0);
         end else begin
           send(f, port, lossy_queues[$urandom_range(lossy_queues.size() - 1)], prio,
                $urandom_range(3));
@@ -128,7 +135,7 @@ task automatic test_stats();
   join
 
   $display("[%0d] stats: %0d counters read during traffic", cycle, reads);
-  for (int r = 1; r <= 8; r++) expect_drops(r);
+  for (int r = 1; r <= 9; r++) expect_drops(r);
 
   // The held headroom sets the high-water mark again after a clear
   reg_read(ADM_PAIR_STATS + 8 * pair, data);
@@ -141,6 +148,6 @@ task automatic test_stats();
     tb_error($sformatf("stats: PAIR_STATUS[%0d] reads %08h with the headroom held", pair, data));
   end
 
-  enable_port(HOLD_PORT, 10000);
+  mac_mbps[HOLD_PORT] = 10000;
   drain_and_check();
 endtask
