@@ -688,7 +688,9 @@ task automatic line_rate_point(input string mix, input int length, input longint
            cycle, name, total_pps / 1.0e6,
            length != 0 ? $sformatf(" (expected %.3f)", expected_pps / 1.0e6) : "", active,
            served_total, active_total, checked_ports, drops_total() - start_drops, vmiss);
-  if (length != 0 && (total_pps < 0.995 * expected_pps || total_pps > 1.005 * expected_pps)) begin
+  // The frame count resolves 0.5% only for short frames, and the byte rate
+  // above covers the long ones
+  if (cells <= 2 && (total_pps < 0.995 * expected_pps || total_pps > 1.005 * expected_pps)) begin
     tb_error($sformatf("line_rate %s: %.3f Mpps, expected %.3f", name, total_pps / 1.0e6,
                        expected_pps / 1.0e6));
   end

@@ -266,6 +266,7 @@ task automatic test_pause();
   pause_free(8'h03, measure);
   pause_measure("0 and 1 paused after release", measure);
   pause_expect_model("0 and 1 paused after release", 8'h03);
+  pause_free(8'h00, 2000);
 
   feed_stop();
   sample_touched_queues(32);
