@@ -351,9 +351,9 @@ module bqt_deq_read
   end
 
   always_comb begin
-    xfree          = '0;
-    xfree.valid    = s1.valid && s1.start && s1.express;
-    xfree.port     = PORT_W'(s1.port);
+    xfree       = '0;
+    xfree.valid = s1.valid && s1.start && s1.express;
+    xfree.port  = PORT_W'(s1.port);
   end
 
   // ==========================================================================

@@ -98,7 +98,7 @@ module bqt_sched_commit
   assign issue_port   = queue_dec.port;
   assign issue_prio   = queue_dec.prio;
   assign issue_length = queue_dec.length;
-  assign vmiss       = queue_dec.valid && queue_dec.miss;
+  assign vmiss        = queue_dec.valid && queue_dec.miss;
 
   // ==========================================================================
   // C1 site work after the pop

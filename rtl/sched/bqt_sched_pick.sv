@@ -13,11 +13,11 @@ module bqt_sched_pick #(
     input logic rst_n,
 
     // Candidates, searched every cycle
-    input logic [  COUNT-1:0] committed,
-    input logic [  COUNT-1:0] eligible,
+    input logic [COUNT-1:0] committed,
+    input logic [COUNT-1:0] eligible,
     input logic [INDEX_W-1:0] committed_ptr,
     input logic [INDEX_W-1:0] excess_ptr,
-    input logic [  COUNT-1:0][DATA_W-1:0] data,
+    input logic [COUNT-1:0][DATA_W-1:0] data,
 
     // Result one cycle later
     output logic               committed_found,
@@ -48,15 +48,15 @@ module bqt_sched_pick #(
   // Each group also registers the data of its two winners, so that the
   // second level selects among groups only and no full-width select follows
   // the pick.
-  logic   [ SLOTS-1:0]              committed_slots;
-  logic   [ SLOTS-1:0]              eligible_slots;
+  logic   [ SLOTS-1:0]             committed_slots;
+  logic   [ SLOTS-1:0]             eligible_slots;
   logic   [ SLOTS-1:0][DATA_W-1:0] data_slots;
-  logic   [ SLOTS-1:0]              committed_from;
-  logic   [ SLOTS-1:0]              excess_from;
-  group_t [GROUPS-1:0]              committed_group_d;
-  group_t [GROUPS-1:0]              committed_group_q;
-  group_t [GROUPS-1:0]              excess_group_d;
-  group_t [GROUPS-1:0]              excess_group_q;
+  logic   [ SLOTS-1:0]             committed_from;
+  logic   [ SLOTS-1:0]             excess_from;
+  group_t [GROUPS-1:0]             committed_group_d;
+  group_t [GROUPS-1:0]             committed_group_q;
+  group_t [GROUPS-1:0]             excess_group_d;
+  group_t [GROUPS-1:0]             excess_group_q;
 
   function automatic group_t scan_group(input logic [GROUP-1:0] candidates,
                                         input logic [GROUP-1:0] from,
@@ -91,8 +91,7 @@ module bqt_sched_pick #(
     end
     for (int unsigned g = 0; g < GROUPS; g++) begin
       committed_group_d[g] = scan_group(committed_slots[g*GROUP+:GROUP],
-                                        committed_from[g*GROUP+:GROUP],
-                                        data_slots[g*GROUP+:GROUP]);
+                                        committed_from[g*GROUP+:GROUP], data_slots[g*GROUP+:GROUP]);
       excess_group_d[g] = scan_group(eligible_slots[g*GROUP+:GROUP], excess_from[g*GROUP+:GROUP],
                                      data_slots[g*GROUP+:GROUP]);
     end
@@ -137,8 +136,9 @@ module bqt_sched_pick #(
         any_data  = groups[g].data;
       end
     end
-    return {from_found | any_found, from_found ? from_index : any_index,
-            from_found ? from_data : any_data};
+    return {
+      from_found | any_found, from_found ? from_index : any_index, from_found ? from_data : any_data
+    };
   endfunction
 
   assign {committed_found, committed_index, committed_data} = pick_group(committed_group_q);

@@ -94,9 +94,9 @@ package bqt_sched_pkg;
     logic [PORT_W-1:0]    port;
     logic                 port_committed;
     logic [NUM_PRIOS-1:0] pause;
-    logic              found;
-    logic [SITE_W-1:0] site;
-    logic              committed;
+    logic                 found;
+    logic [SITE_W-1:0]    site;
+    logic                 committed;
   } site_dec_t;
 
   // Service picked, present in Q

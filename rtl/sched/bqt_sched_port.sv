@@ -63,13 +63,13 @@ module bqt_sched_port
   // Waiting descriptors and cells per priority
   // ==========================================================================
 
-  logic [FRAME_CELLS_W-1:0] issue_cells;
-  logic [FRAME_CELLS_W-1:0] return_cells;
+  logic [FRAME_CELLS_W-1:0]                                  issue_cells;
+  logic [FRAME_CELLS_W-1:0]                                  return_cells;
 
-  logic [CFG.ports-1:0][NUM_PRIOS-1:0][DESC_COUNT_W-1:0] desc_count;
-  logic [CFG.ports-1:0][NUM_PRIOS-1:0][CELL_COUNT_W-1:0] cell_count;
-  logic [CFG.ports-1:0][NUM_PRIOS-1:0]                   issue_hit;
-  logic [CFG.ports-1:0][NUM_PRIOS-1:0]                   return_hit;
+  logic [    CFG.ports-1:0][NUM_PRIOS-1:0][DESC_COUNT_W-1:0] desc_count;
+  logic [    CFG.ports-1:0][NUM_PRIOS-1:0][CELL_COUNT_W-1:0] cell_count;
+  logic [    CFG.ports-1:0][NUM_PRIOS-1:0]                   issue_hit;
+  logic [    CFG.ports-1:0][NUM_PRIOS-1:0]                   return_hit;
 
   always_comb begin
     issue_cells  = frame_cells(issue_length);
@@ -143,11 +143,11 @@ module bqt_sched_port
   // Port rate from credit returns
   // ==========================================================================
 
-  logic [ WINDOW_W-1:0]              window_cycle;
-  logic [CFG.ports-1:0]              credit_q;
+  logic [ WINDOW_W-1:0]             window_cycle;
+  logic [CFG.ports-1:0]             credit_q;
   logic [CFG.ports-1:0][RATE_W-1:0] window_beats;
   logic [CFG.ports-1:0][RATE_W-1:0] rate;
-  logic                              window_end;
+  logic                             window_end;
 
   assign window_end = window_cycle == '1;
 
@@ -189,8 +189,7 @@ module bqt_sched_port
       short_of_work[p] = desc_sum_q[p] < DESC_LIMIT && cell_sum_q[p] < CELL_LIMIT;
       ready[p] = init_done && port_enable[p] && port_pir_ok[p] && !in_flight[p] &&
           short_of_work[p] && (port_work[p] & ~pause_sample[p]) != '0;
-      urgent[p] = ready[p] &&
-          {cell_sum_q[p], HORIZON_SHIFT'(0)} < URGENT_W'(rate[p]);
+      urgent[p] = ready[p] && {cell_sum_q[p], HORIZON_SHIFT'(0)} < URGENT_W'(rate[p]);
     end
   end
 
@@ -328,8 +327,7 @@ module bqt_sched_port
   assert property (@(posedge clk) disable iff (!rst_n)
                    issue_valid |->
                    desc_count[PIDX_W'(issue_port)][issue_prio] < DESC_COUNT_W'(READY_DESCS))
-  else $error("commit to port %0d priority %0d beyond the readiness limit", issue_port,
-              issue_prio);
+  else $error("commit to port %0d priority %0d beyond the readiness limit", issue_port, issue_prio);
 
   bqt_sched_pick_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> ready[pick_index])

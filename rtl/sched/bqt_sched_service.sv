@@ -89,11 +89,11 @@ module bqt_sched_service
   // V2 pick, committed services first
   // ==========================================================================
 
-  logic                 committed_found;
-  logic [SERVICE_W-1:0] committed_index;
-  logic                 excess_found;
-  logic [SERVICE_W-1:0] excess_index;
-  logic                 v1_site;
+  logic                  committed_found;
+  logic [ SERVICE_W-1:0] committed_index;
+  logic                  excess_found;
+  logic [ SERVICE_W-1:0] excess_index;
+  logic                  v1_site;
   logic [SVC_QUEUES-1:0] committed_queues;
   logic [SVC_QUEUES-1:0] excess_queues;
 
@@ -204,9 +204,9 @@ module bqt_sched_service
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic [    CFG.services-1:0]                 eligible_q;
-  logic [cfg_queues(CFG)-1:0]                  nonempty_q;
-  logic [        SVC_QUEUES-1:0]               picked_queues;
+  logic [   CFG.services-1:0] eligible_q;
+  logic [cfg_queues(CFG)-1:0] nonempty_q;
+  logic [     SVC_QUEUES-1:0] picked_queues;
 
   always_ff @(posedge clk) begin
     eligible_q <= eligible;

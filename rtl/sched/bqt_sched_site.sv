@@ -99,8 +99,8 @@ module bqt_sched_site
   logic [SITE_W-1:0] excess_index;
 
   // The site pick carries no data
-  logic unused_committed_data;
-  logic unused_excess_data;
+  logic              unused_committed_data;
+  logic              unused_excess_data;
 
   bqt_sched_pick #(
       .COUNT  (CFG.sites),
