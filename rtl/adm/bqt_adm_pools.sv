@@ -136,51 +136,76 @@ module bqt_adm_pools
   logic [PAIRS-1:0][       31:0] xoff_count_q;
   logic [PAIRS-1:0][COUNT_W-1:0] hwm_q;
 
+  // The threshold tests add the cycle's change to the distance between the
+  // registered count and each threshold, which is formed from flops alongside
+  // the charge decode. The test is then one add for its sign bit, where
+  // adding, saturating and comparing in turn missed the clock.
+  function automatic wide_t distance(logic [COUNT_W-1:0] count, logic [COUNT_W-1:0] level);
+    return wide_t'(count) - wide_t'(level);
+  endfunction
+
   // A release that names a pair it was never charged to, after a change of
-  // the lossless classes, stops at zero.
+  // the lossless classes, stops at zero. A negative sum also reads as below
+  // every threshold, which matches the count of zero except for an XOFF
+  // threshold of zero, tested apart.
   always_comb begin
     for (int i = 0; i < PAIRS; i++) begin
+      wide_t shared_delta;
+      wide_t headroom_delta;
       wide_t shared_sum;
       wide_t headroom_sum;
+      wide_t above_xoff;
+      wide_t above_xon;
+      wide_t above_empty;
       logic  charge_hit;
       logic  release_hit;
+      logic  reach_xoff;
+      logic  within_xon;
+      logic  headroom_busy;
+
       charge_hit = charge_valid && charge_lossless && (charge_pair == PAIR_W'(i));
       release_hit = release_valid && release_lossless && (release_pair == PAIR_W'(i));
-      shared_sum = wide_t'(pair_shared_q[i]) +
-          amount(charge_hit && (charge_pool == POOL_SHARED), charge_cells) -
+      shared_delta = amount(charge_hit && (charge_pool == POOL_SHARED), charge_cells) -
           amount(release_hit && (release_pool == POOL_SHARED), release_cells);
-      headroom_sum = wide_t'(pair_headroom_q[i]) +
-          amount(charge_hit && (charge_pool == POOL_HEADROOM), charge_cells) -
+      headroom_delta = amount(charge_hit && (charge_pool == POOL_HEADROOM), charge_cells) -
           amount(release_hit && (release_pool == POOL_HEADROOM), release_cells);
+
+      shared_sum = wide_t'(pair_shared_q[i]) + shared_delta;
+      headroom_sum = wide_t'(pair_headroom_q[i]) + headroom_delta;
       pair_shared_next[i] = shared_sum[WIDE_W-1] ? '0 : shared_sum[COUNT_W-1:0];
       pair_headroom_next[i] = headroom_sum[WIDE_W-1] ? '0 : headroom_sum[COUNT_W-1:0];
-      if (xoff_q[i]) begin
-        xoff_next[i] = !((pair_shared_next[i] <= xon_thresh[i]) && (pair_headroom_next[i] == '0));
-      end else begin
-        xoff_next[i] = (pair_shared_next[i] >= xoff_thresh[i]) || (pair_headroom_next[i] != '0);
-      end
+
+      above_xoff = distance(pair_shared_q[i], xoff_thresh[i]) + shared_delta;
+      above_xon = distance(pair_shared_q[i], xon_thresh[i]) - 1'b1 + shared_delta;
+      above_empty = distance(pair_headroom_q[i], '0) - 1'b1 + headroom_delta;
+      reach_xoff = !above_xoff[WIDE_W-1] || (xoff_thresh[i] == '0);
+      within_xon = above_xon[WIDE_W-1];
+      headroom_busy = !above_empty[WIDE_W-1];
+
+      if (xoff_q[i]) xoff_next[i] = !(within_xon && !headroom_busy);
+      else xoff_next[i] = reach_xoff || headroom_busy;
     end
   end
 
   // Counts and high-water marks follow the registered state a cycle later,
   // which keeps their adders off the charge path.
-  logic [PAIRS-1:0] xoff_rose_q;
+  logic [PAIRS-1:0] xoff_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pair_shared_q   <= '0;
       pair_headroom_q <= '0;
       xoff_q          <= '0;
-      xoff_rose_q     <= '0;
+      xoff_last_q     <= '0;
       xoff_count_q    <= '0;
       hwm_q           <= '0;
     end else begin
       pair_shared_q   <= pair_shared_next;
       pair_headroom_q <= pair_headroom_next;
       xoff_q          <= xoff_next;
-      xoff_rose_q     <= xoff_next & ~xoff_q;
+      xoff_last_q     <= xoff_q;
       for (int i = 0; i < PAIRS; i++) begin
-        if (xoff_rose_q[i]) xoff_count_q[i] <= xoff_count_q[i] + 1'b1;
+        if (xoff_q[i] && !xoff_last_q[i]) xoff_count_q[i] <= xoff_count_q[i] + 1'b1;
         if (hwm_clear && (hwm_clear_pair == PAIR_W'(i))) hwm_q[i] <= '0;
         else if (pair_headroom_q[i] > hwm_q[i]) hwm_q[i] <= pair_headroom_q[i];
       end
@@ -197,7 +222,22 @@ module bqt_adm_pools
   // Flow control output
   // ==========================================================================
 
+  // The priority of each enabled class is decoded a cycle ahead, off the
+  // XOFF path. A LOSSLESS write reaches the output one cycle later.
+  logic [  CLASSES-1:0][NUM_PRIOS-1:0] class_prio_q;
   logic [CFG.ports-1:0][NUM_PRIOS-1:0] pfc_xoff_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_prio_q <= '0;
+    end else begin
+      for (int c = 0; c < CLASSES; c++) begin
+        for (int q = 0; q < NUM_PRIOS; q++) begin
+          class_prio_q[c][q] <= lossless_cfg[4*c+3] && (lossless_cfg[4*c+:PRIO_W] == PRIO_W'(q));
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -208,9 +248,7 @@ module bqt_adm_pools
           logic level;
           level = 1'b0;
           for (int c = 0; c < CLASSES; c++) begin
-            if (lossless_cfg[4*c+3] && (lossless_cfg[4*c+:PRIO_W] == PRIO_W'(q))) begin
-              level = level || xoff_next[p*CLASSES+c];
-            end
+            level = level || (class_prio_q[c][q] && xoff_next[p*CLASSES+c]);
           end
           pfc_xoff_q[p][q] <= level;
         end

@@ -49,7 +49,9 @@ module bqt_adm_wred
   localparam int unsigned SUM_W = AVG_W + 2;
   localparam int unsigned SLOPE_W = 32;
   localparam int unsigned HALF_W = SLOPE_W / 2;
-  localparam int unsigned PART_W = COUNT_W + HALF_W;
+  localparam int unsigned QUARTERS = 4;
+  localparam int unsigned QUARTER_W = SLOPE_W / QUARTERS;
+  localparam int unsigned PART_W = COUNT_W + QUARTER_W;
 
   logic [        1:0][AVG_W-1:0] s4_newavg;
   logic [  AVG_W-1:0]            s6_newavg;
@@ -258,12 +260,11 @@ module bqt_adm_wred
     end
   end
 
-  logic [1:0][COUNT_W-1:0] s4_above_min;
-  logic [1:0][ PART_W-1:0] s4_low_product;
-  logic [1:0][ PART_W-1:0] s4_high_product;
-  logic [1:0]              s4_ge_min;
-  logic [1:0]              s4_ge_max;
-  logic [1:0][  CMP_W-1:0] s4_threshold_operand;
+  logic [1:0][ COUNT_W-1:0]             s4_above_min;
+  logic [1:0][QUARTERS-1:0][PART_W-1:0] s4_product;
+  logic [1:0]                           s4_ge_min;
+  logic [1:0]                           s4_ge_max;
+  logic [1:0][   CMP_W-1:0]             s4_threshold_operand;
 
   // With alpha code a the count is compared with free << (a - 8) or
   // free >> (8 - a). The count side is scaled instead, so the compare with
@@ -271,8 +272,9 @@ module bqt_adm_wred
   always_comb begin
     for (int j = 0; j < 2; j++) begin
       s4_above_min[j] = s4_excess[j][AVG_W-1:FRACTION];
-      s4_low_product[j] = PART_W'(s4_above_min[j]) * PART_W'(s4_slope[HALF_W-1:0]);
-      s4_high_product[j] = PART_W'(s4_above_min[j]) * PART_W'(s4_slope[SLOPE_W-1:HALF_W]);
+      for (int k = 0; k < QUARTERS; k++) begin
+        s4_product[j][k] = PART_W'(s4_above_min[j]) * PART_W'(s4_slope[QUARTER_W*k+:QUARTER_W]);
+      end
       s4_ge_min[j] = !s4_excess[j][SUM_W-1];
       s4_ge_max[j] = s4_newavg[j][AVG_W-1:FRACTION] >= s4_max;
       if (s4_alpha >= 4'd8) begin
@@ -288,22 +290,20 @@ module bqt_adm_wred
   // Stage 5: product sum for the frame one slot ahead
   // ==========================================================================
 
-  logic [31:0]             s5_lfsr;
-  logic                    s5_wred;
-  logic [ 1:0][ AVG_W-1:0] s5_newavg;
-  logic [ 1:0][PART_W-1:0] s5_low_product;
-  logic [ 1:0][PART_W-1:0] s5_high_product;
-  logic [ 1:0]             s5_ge_min;
-  logic [ 1:0]             s5_ge_max;
-  logic [ 1:0][ CMP_W-1:0] s5_threshold_operand;
+  logic [31:0]                           s5_lfsr;
+  logic                                  s5_wred;
+  logic [ 1:0][   AVG_W-1:0]             s5_newavg;
+  logic [ 1:0][QUARTERS-1:0][PART_W-1:0] s5_product;
+  logic [ 1:0]                           s5_ge_min;
+  logic [ 1:0]                           s5_ge_max;
+  logic [ 1:0][   CMP_W-1:0]             s5_threshold_operand;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s5_lfsr              <= '0;
       s5_wred              <= 1'b0;
       s5_newavg            <= '0;
-      s5_low_product       <= '0;
-      s5_high_product      <= '0;
+      s5_product           <= '0;
       s5_ge_min            <= '0;
       s5_ge_max            <= '0;
       s5_threshold_operand <= '0;
@@ -311,20 +311,27 @@ module bqt_adm_wred
       s5_lfsr <= s4_lfsr;
       s5_wred <= s4_wred;
       s5_newavg <= s4_newavg;
-      s5_low_product <= s4_low_product;
-      s5_high_product <= s4_high_product;
+      s5_product <= s4_product;
       s5_ge_min <= s4_ge_min;
       s5_ge_max <= s4_ge_max;
       s5_threshold_operand <= s4_threshold_operand;
     end
   end
 
-  logic [31:0] s5_upper;
-  logic        s5_low_greater;
+  // The product is q0 + q1 << 8 + q2 << 16 + q3 << 24 over the slope's
+  // bytes. Its low half and the single carry out of it come from one short
+  // add, which enters the upper half's sum as a carry.
+  logic [QUARTERS-1:0][PART_W-1:0] s5_pick;
+  logic [    HALF_W:0]             s5_low_sum;
+  logic [        31:0]             s5_upper;
+  logic                            s5_low_greater;
 
-  assign s5_upper = 32'(s5_high_product[ahead_charged])
-      + 32'(s5_low_product[ahead_charged][PART_W-1:HALF_W]);
-  assign s5_low_greater = s5_low_product[ahead_charged][HALF_W-1:0] > s5_lfsr[HALF_W-1:0];
+  assign s5_pick = s5_product[ahead_charged];
+  assign s5_low_sum = (HALF_W + 1)'(s5_pick[0][HALF_W-1:0])
+      + (HALF_W + 1)'({s5_pick[1][QUARTER_W-1:0], QUARTER_W'(0)});
+  assign s5_upper = 32'(s5_pick[2]) + (32'(s5_pick[3]) << QUARTER_W)
+      + 32'(s5_pick[1] >> QUARTER_W) + 32'(s5_pick[0] >> HALF_W) + 32'(s5_low_sum[HALF_W]);
+  assign s5_low_greater = s5_low_sum[HALF_W-1:0] > s5_lfsr[HALF_W-1:0];
 
   // ==========================================================================
   // Stage 6: WRED outcome
