@@ -320,18 +320,22 @@ module bqt_adm_wred
 
   // The product is q0 + q1 << 8 + q2 << 16 + q3 << 24 over the slope's
   // bytes. Its low half and the single carry out of it come from one short
-  // add, which enters the upper half's sum as a carry.
-  logic [QUARTERS-1:0][PART_W-1:0] s5_pick;
-  logic [    HALF_W:0]             s5_low_sum;
-  logic [        31:0]             s5_upper;
-  logic                            s5_low_greater;
+  // add, which enters the upper half's sum as a carry. Both candidates are
+  // summed, so the outcome of the frame ahead only selects the result.
+  logic [1:0][HALF_W:0] s5_low_sum;
+  logic [1:0][    31:0] s5_upper;
+  logic [1:0]           s5_low_greater;
 
-  assign s5_pick = s5_product[ahead_charged];
-  assign s5_low_sum = (HALF_W + 1)'(s5_pick[0][HALF_W-1:0])
-      + (HALF_W + 1)'({s5_pick[1][QUARTER_W-1:0], QUARTER_W'(0)});
-  assign s5_upper = 32'(s5_pick[2]) + (32'(s5_pick[3]) << QUARTER_W)
-      + 32'(s5_pick[1] >> QUARTER_W) + 32'(s5_pick[0] >> HALF_W) + 32'(s5_low_sum[HALF_W]);
-  assign s5_low_greater = s5_low_sum[HALF_W-1:0] > s5_lfsr[HALF_W-1:0];
+  always_comb begin
+    for (int j = 0; j < 2; j++) begin
+      s5_low_sum[j] = (HALF_W + 1)'(s5_product[j][0][HALF_W-1:0])
+          + (HALF_W + 1)'({s5_product[j][1][QUARTER_W-1:0], QUARTER_W'(0)});
+      s5_upper[j] = 32'(s5_product[j][2]) + (32'(s5_product[j][3]) << QUARTER_W)
+          + 32'(s5_product[j][1] >> QUARTER_W) + 32'(s5_product[j][0] >> HALF_W)
+          + 32'(s5_low_sum[j][HALF_W]);
+      s5_low_greater[j] = s5_low_sum[j][HALF_W-1:0] > s5_lfsr[HALF_W-1:0];
+    end
+  end
 
   // ==========================================================================
   // Stage 6: WRED outcome
@@ -359,8 +363,8 @@ module bqt_adm_wred
       s6_lfsr_high <= s5_lfsr[SLOPE_W-1:HALF_W];
       s6_wred <= s5_wred;
       s6_newavg <= s5_newavg[ahead_charged];
-      s6_upper <= s5_upper;
-      s6_low_greater <= s5_low_greater;
+      s6_upper <= s5_upper[ahead_charged];
+      s6_low_greater <= s5_low_greater[ahead_charged];
       s6_ge_min <= s5_ge_min[ahead_charged];
       s6_ge_max <= s5_ge_max[ahead_charged];
       s6_threshold_operand <= s5_threshold_operand[ahead_charged];
