@@ -218,6 +218,9 @@ module bqt_adm_csr
 
   logic [CSR_DATA_W-1:0] read_data;
 
+  // Each table is read by its index rather than by a loop of compares, which
+  // built a priority chain through every entry. The decode only selects an
+  // index inside its table.
   always_comb begin
     read_data = '0;
     case (sel_q)
@@ -229,47 +232,22 @@ module bqt_adm_csr
       SEL_HEADROOM_USED: read_data = 32'(headroom_used);
       SEL_EXPRESS_USED:  read_data = 32'(express_used);
       SEL_LFSR:          read_data = lfsr_value;
-      SEL_PORT_MAX: begin
-        for (int p = 0; p < CFG.ports; p++) begin
-          if (port_sel_q == PORT_SEL_W'(p)) read_data = 32'(port_max_len[p]);
-        end
+      SEL_PORT_MAX:      read_data = 32'(port_max_len[port_sel_q]);
+      SEL_XPORT_USED:    read_data = 32'(express_port_used[port_sel_q]);
+      SEL_XOFF:          read_data = 32'(xoff_thresh[pair_sel_q]);
+      SEL_XON:           read_data = 32'(xon_thresh[pair_sel_q]);
+      SEL_HEADROOM:      read_data = 32'(headroom_limit[pair_sel_q]);
+      SEL_PAIR_STATUS: begin
+        read_data = {
+          pair_xoff[pair_sel_q], pair_headroom[pair_sel_q], 1'b0, pair_shared[pair_sel_q]
+        };
       end
-      SEL_XPORT_USED: begin
-        for (int p = 0; p < CFG.ports; p++) begin
-          if (port_sel_q == PORT_SEL_W'(p)) read_data = 32'(express_port_used[p]);
-        end
-      end
-      SEL_XOFF, SEL_XON, SEL_HEADROOM, SEL_PAIR_STATUS, SEL_XOFF_COUNT, SEL_HWM: begin
-        for (int i = 0; i < PAIRS; i++) begin
-          if (pair_sel_q == PAIR_W'(i)) begin
-            case (sel_q)
-              SEL_XOFF:        read_data = 32'(xoff_thresh[i]);
-              SEL_XON:         read_data = 32'(xon_thresh[i]);
-              SEL_HEADROOM:    read_data = 32'(headroom_limit[i]);
-              SEL_PAIR_STATUS: read_data = {pair_xoff[i], pair_headroom[i], 1'b0, pair_shared[i]};
-              SEL_XOFF_COUNT:  read_data = xoff_count[i];
-              default:         read_data = 32'(headroom_hwm[i]);
-            endcase
-          end
-        end
-      end
-      SEL_WRED_MIN, SEL_WRED_MAX, SEL_WRED_SLOPE, SEL_WRED_WEIGHT: begin
-        for (int f = 0; f < PROFILES; f++) begin
-          if (profile_sel_q == PROFILE_W'(f)) begin
-            if (sel_q == SEL_WRED_WEIGHT) read_data = 32'(wred_weight[f]);
-            for (int k = 0; k < WRED_COLORS; k++) begin
-              if (color_sel_q == 2'(k)) begin
-                case (sel_q)
-                  SEL_WRED_MIN:   read_data = 32'(wred_min[f][k]);
-                  SEL_WRED_MAX:   read_data = 32'(wred_max[f][k]);
-                  SEL_WRED_SLOPE: read_data = wred_slope[f][k];
-                  default:        ;
-                endcase
-              end
-            end
-          end
-        end
-      end
+      SEL_XOFF_COUNT:    read_data = xoff_count[pair_sel_q];
+      SEL_HWM:           read_data = 32'(headroom_hwm[pair_sel_q]);
+      SEL_WRED_MIN:      read_data = 32'(wred_min[profile_sel_q][color_sel_q]);
+      SEL_WRED_MAX:      read_data = 32'(wred_max[profile_sel_q][color_sel_q]);
+      SEL_WRED_SLOPE:    read_data = wred_slope[profile_sel_q][color_sel_q];
+      SEL_WRED_WEIGHT:   read_data = 32'(wred_weight[profile_sel_q]);
       default:           read_data = '0;
     endcase
   end
