@@ -17,9 +17,21 @@ task automatic test_admission();
   int lossless_queue  = 512 * 8 + 4;
   int lossless_pair   = 2 * 9 + 0;
   int reasons[6]      = '{3, 4, 5, 6, 7, 8};
+  int express_ambiguous;
 
-  // Ports 4 to 8 stay disabled so nothing is released while pools fill
+  // Ports 4, 5 and 8 stay disabled so nothing is released while pools fill.
+  // Express frames for a disabled port are dropped, so the express ports 6
+  // and 7 are enabled with one credit, which a regular frame takes and the
+  // MAC never returns.
   ingress_idle_percent = 0;
+  for (int p = 6; p <= 7; p++) begin
+    int seen = egress_eops[p];
+    enable_port(p, 10000, 1);
+    mac_mbps[p] = 0;
+    send(frame_of_size(64), 12, 512 * p + 2, 0, 0);
+    while (egress_eops[p] == seen) @(posedge clk);
+  end
+  repeat (64) @(posedge clk);
 
   // Shared pool at its limit
   reg_write(ADM_SHARED_LIM, 600);
@@ -58,7 +70,12 @@ task automatic test_admission();
   reg_write(ADM_LFSR, 0);
   reg_read(ADM_LFSR, data);
 
-  // Express FIFO filled, then one-beat frames back to back into its last places
+  if (bqt_model_stat(STAT_AMBIGUOUS, 0) != 0) tb_error("admission decisions were ambiguous");
+
+  // Express FIFO filled, then one-beat frames back to back into its last places.
+  // The model counts the head frame of a port with a credit as possibly read,
+  // so decisions for the held ports can be ambiguous. They are checked against
+  // the range of possible outcomes instead.
   for (int n = 0; n < 14; n++) send(new_frame(KIND_SYNC, 64), 12, EXPRESS_BASE + 6, 7, 0);
   wait_decided();
   for (int n = 0; n < 6; n++) send(new_frame(KIND_DELAY_REQ, 64), 12, EXPRESS_BASE + 6, 7, 0);
@@ -70,6 +87,8 @@ task automatic test_admission();
   wait_decided();
   reg_read(ADM_EXPR_USED, data);
 
+  express_ambiguous = bqt_model_stat(STAT_AMBIGUOUS, 0);
+
   // One lossless pair through shared, headroom and drop
   reg_write(ADM_LOSSLESS, 'h8 | 3);
   reg_write(ADM_PAIR + 16 * lossless_pair + 0, 100);
@@ -80,10 +99,18 @@ task automatic test_admission();
   reg_read(ADM_PAIR + 16 * lossless_pair + 'hC, data);
   reg_read(ADM_HEAD_USED, data);
   if (pfc_xoff[9][3] !== 1'b1) tb_error("pfc_xoff of port 9 priority 3 not asserted");
-  if (bqt_model_stat(STAT_AMBIGUOUS, 0) != 0) tb_error("admission decisions were ambiguous");
+  if (bqt_model_stat(STAT_AMBIGUOUS, 0) != express_ambiguous) begin
+    tb_error("lossless admission decisions were ambiguous");
+  end
 
   // Let everything leave
   reg_write(ADM_EXPRESS_LIM, 2048);
+  for (int p = 6; p <= 7; p++) begin
+    disable_port(p);
+    mac_fifo[p].delete();
+    mac_held[p]   = 0;
+    mac_budget[p] = 0;
+  end
   for (int p = 4; p <= 8; p++) enable_port(p, 10000);
   drain_and_check();
   foreach (reasons[i]) expect_drops(reasons[i]);

@@ -22,6 +22,7 @@ endtask
 
 task automatic test_stats();
   localparam int HOLD_PORT     = 4;
+  localparam int EXPRESS_HOLD  = 12;
   localparam int LOSSLESS_PRIO = 6;
   localparam int LOSSLESS_IN   = 5;
   localparam int PHASE         = 30_000;
@@ -43,6 +44,18 @@ task automatic test_stats();
   for (int p = 0; p < 4; p++) begin
     enable_port(p, 25000);
     for (int i = 0; i < 4; i++) lossy_queues.push_back(512 * p + 9 * i);
+  end
+
+  // Express frames for a disabled port are dropped, so the port that holds
+  // them is enabled with one credit, which a regular frame takes and the MAC
+  // never returns
+  begin
+    int seen = egress_eops[EXPRESS_HOLD];
+    enable_port(EXPRESS_HOLD, 10000, 1);
+    mac_mbps[EXPRESS_HOLD] = 0;
+    send(frame_of_size(64), 12, 512 * EXPRESS_HOLD + 2, 0, 0);
+    while (egress_eops[EXPRESS_HOLD] == seen) @(posedge clk);
+    repeat (64) @(posedge clk);
   end
 
   // Sources of drops for reasons 2 to 6
@@ -88,7 +101,7 @@ task automatic test_stats();
         end else if (roll < 25) begin
           send(f, LOSSLESS_IN, lossless_queue, LOSSLESS_PRIO, 0);
         end else if (roll < 30) begin
-          send(new_frame(KIND_SYNC, 64), 6 + port, EXPRESS_BASE + (roll < 27 ? HOLD_PORT : port), 7, 0);
+          send(new_frame(KIND_SYNC, 64), 6 + port, EXPRESS_BASE + (roll < 27 ? EXPRESS_HOLD : port), 7, 0);
         end else begin
           send(f, port, lossy_queues[$urandom_range(lossy_queues.size() - 1)], prio,
                $urandom_range(3));
@@ -142,5 +155,10 @@ task automatic test_stats();
   end
 
   enable_port(HOLD_PORT, 10000);
+  disable_port(EXPRESS_HOLD);
+  mac_fifo[EXPRESS_HOLD].delete();
+  mac_held[EXPRESS_HOLD]   = 0;
+  mac_budget[EXPRESS_HOLD] = 0;
+  enable_port(EXPRESS_HOLD, 10000);
   drain_and_check();
 endtask
