@@ -228,8 +228,8 @@ module bqt_tb;
   task automatic finish_test();
     string drops = "";
     drain_messages();
-    for (int r = 1; r <= 8; r++) drops = {drops, $sformatf(" %0d", bqt_model_stat(STAT_DROP_REASON, r))};
-    $display("[%0d] drops by reason 1 to 8:%s", cycle, drops);
+    for (int r = 1; r <= 10; r++) drops = {drops, $sformatf(" %0d", bqt_model_stat(STAT_DROP_REASON, r))};
+    $display("[%0d] drops by reason 1 to 10:%s", cycle, drops);
     $display("[%0d] decisions %0d (ambiguous %0d), admitted %0d, express %0d (worst SOP to SOP %0d cycles, least slack %0d)",
              cycle, bqt_model_stat(STAT_DECISIONS, 0), bqt_model_stat(STAT_AMBIGUOUS, 0),
              bqt_model_stat(STAT_ADMITTED, 0), bqt_model_stat(STAT_EXPRESS_COUNT, 0),
@@ -732,6 +732,17 @@ module bqt_tb;
     port_enabled[port] = 0;
   endtask
 
+  // The port starts one regular frame with its only credit and then holds
+  // it, so frames queued for it stay queued while it is enabled
+  task automatic hold_express_port(input int port);
+    int seen = egress_eops[port];
+    enable_port(port, 10000, 1);
+    mac_mbps[port] = 0;
+    send(frame_of_size(64), 12, 512 * port + 2, 0, 0);
+    while (egress_eops[port] == seen) @(posedge clk);
+    repeat (64) @(posedge clk);
+  endtask
+
   function automatic bqt_frame new_frame(input int kind, input int length = 0);
     int       index = frame_library.pick(kind, length);
     bqt_frame f;
@@ -835,7 +846,7 @@ module bqt_tb;
     for (int p = 0; p < PORTS; p++) begin
       for (int word = 0; word < 'h18; word += 4) reg_read(REG_PORT_STATS + 32 * p + word, data);
     end
-    for (int r = 1; r <= 8; r++) begin
+    for (int r = 1; r <= 10; r++) begin
       reg_read(REG_DROP_COUNT + 8 * r, data);
       reg_read(REG_DROP_COUNT + 8 * r + 4, data);
     end
@@ -876,6 +887,8 @@ module bqt_tb;
   `include "bqt_test_topology.svh"
   `include "bqt_test_table_edges.svh"
   `include "bqt_test_sched_work.svh"
+  `include "bqt_test_pause_toggle.svh"
+  `include "bqt_test_express_disabled.svh"
 
   initial begin
     string path;
@@ -924,6 +937,8 @@ module bqt_tb;
       "topology":       test_topology();
       "table_edges":    test_table_edges();
       "sched_work":     test_sched_work();
+      "pause_toggle":   test_pause_toggle();
+      "express_disabled": test_express_disabled();
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
