@@ -573,7 +573,15 @@ task automatic line_rate_point(input string mix, input int length, input longint
     end
   end
 
+  // The first fill of every queue goes through ingress ahead of the refills,
+  // so the settle counts from when it has gone in
   feed_start();
+  begin
+    longint fill_start = cycle;
+    while (upstream_frames() > PORTS && cycle - fill_start < 200_000) @(posedge clk);
+    if (upstream_frames() > PORTS) tb_error($sformatf("line_rate %s: the first fill did not go in", name));
+    $display("[%0d] line_rate %s: first fill in after %0d cycles", cycle, name, cycle - fill_start);
+  end
   repeat (settle) @(posedge clk);
 
   // Service bound from the model, marked from the window's start
