@@ -576,6 +576,7 @@ task automatic line_rate_point(input string mix, input int length, input longint
   // The first fill of every queue goes through ingress ahead of the refills,
   // so the settle counts from when it has gone in
   feed_start();
+  @(posedge clk);
   begin
     longint fill_start = cycle;
     while (upstream_frames() > PORTS && cycle - fill_start < 200_000) @(posedge clk);
