@@ -123,37 +123,81 @@ module bqt_regs_stats
   // Port counters
   // ==========================================================================
 
-  logic [ CFG.ports-1:0][COUNT32_W-1:0] port_frames_q;
-  logic [ CFG.ports-1:0][  BYTES_W-1:0] port_bytes_q;
-  logic [ CFG.ports-1:0][COUNT32_W-1:0] port_express_q;
-  logic                                 port_hit;
-  logic [   PORT_IW-1:0]                port_index;
-  logic [   BYTES_W-1:0]                port_bytes_old;
-  logic [   BYTES_W-1:0]                port_bytes_new;
-  logic [          32:0]                port_low_sum;
-  logic [BYTES_W-32-1:0]                port_high_plus;
+  logic [CFG.ports-1:0][COUNT32_W-1:0] port_frames_q;
+  logic [CFG.ports-1:0][  BYTES_W-1:0] port_bytes_q;
+  logic [CFG.ports-1:0][COUNT32_W-1:0] port_express_q;
+  logic                                port_hit;
+  logic [  PORT_IW-1:0]                port_index;
 
-  assign port_hit = out_q.valid & (32'(out_q.port) < CFG.ports);
+  assign port_hit   = out_q.valid & (32'(out_q.port) < CFG.ports);
   assign port_index = PORT_IW'(out_q.port);
 
-  // Upper bytes are incremented in parallel and picked by the low carry
-  assign port_bytes_old = port_bytes_q[port_index];
-  assign port_low_sum = {1'b0, port_bytes_old[31:0]} + 33'(out_q.length);
-  assign port_high_plus = port_bytes_old[BYTES_W-1:32] + 1'b1;
-  assign port_bytes_new = {
-    port_low_sum[32] ? port_high_plus : port_bytes_old[BYTES_W-1:32], port_low_sum[31:0]
-  };
+  // Only the length's width passes through a carry chain. The upper bytes
+  // are incremented in pieces beside it and picked by the carries.
+  localparam int unsigned PIECE_W = 16;
+  localparam int unsigned PIECES = 3;
+  localparam int unsigned WIDE_W = LEN_W + PIECES * PIECE_W;
+
+  function automatic logic [WIDE_W-1:0] count_add(logic [WIDE_W-1:0] value,
+                                                  logic [LEN_W-1:0] addend);
+    logic [LEN_W:0] low;
+    logic [WIDE_W-1:0] result;
+    logic carry;
+    low = {1'b0, value[LEN_W-1:0]} + {1'b0, addend};
+    result = value;
+    result[LEN_W-1:0] = low[LEN_W-1:0];
+    carry = low[LEN_W];
+    for (int piece = 0; piece < PIECES; piece++) begin
+      logic [PIECE_W-1:0] bits;
+      bits = value[LEN_W+piece*PIECE_W+:PIECE_W];
+      if (carry) result[LEN_W+piece*PIECE_W+:PIECE_W] = bits + 1'b1;
+      carry = carry && &bits;
+    end
+    return result;
+  endfunction
+
+  // The port's counts are read in the cycle of the event and written back in
+  // the next one. Events come at most every other cycle, so a read never
+  // misses a pending write.
+  logic                 port_update_q;
+  logic [  PORT_IW-1:0] port_update_index_q;
+  logic [    LEN_W-1:0] port_update_length_q;
+  logic                 port_update_express_q;
+  logic [COUNT32_W-1:0] port_frames_old_q;
+  logic [  BYTES_W-1:0] port_bytes_old_q;
+  logic [COUNT32_W-1:0] port_express_old_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_update_q <= 1'b0;
+    end else begin
+      port_update_q <= port_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (port_hit) begin
+      port_update_index_q   <= port_index;
+      port_update_length_q  <= out_q.length;
+      port_update_express_q <= out_q.express;
+      port_frames_old_q     <= port_frames_q[port_index];
+      port_bytes_old_q      <= port_bytes_q[port_index];
+      port_express_old_q    <= port_express_q[port_index];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_frames_q  <= '0;
       port_bytes_q   <= '0;
       port_express_q <= '0;
-    end else if (port_hit) begin
-      port_frames_q[port_index] <= port_frames_q[port_index] + 1'b1;
-      port_bytes_q[port_index]  <= port_bytes_new;
-      if (out_q.express) begin
-        port_express_q[port_index] <= port_express_q[port_index] + 1'b1;
+    end else if (port_update_q) begin
+      port_frames_q[port_update_index_q] <= port_frames_old_q + 1'b1;
+      port_bytes_q[port_update_index_q] <= BYTES_W'(count_add(
+          WIDE_W'(port_bytes_old_q), port_update_length_q
+      ));
+      if (port_update_express_q) begin
+        port_express_q[port_update_index_q] <= port_express_old_q + 1'b1;
       end
     end
   end
@@ -394,6 +438,10 @@ module bqt_regs_stats
   bqt_stats_out_one_per_slot :
   assert property (@(posedge clk) disable iff (!rst_n) out_stat.valid |=> !out_stat.valid)
   else $error("two transmit statistics in consecutive cycles");
+
+  bqt_stats_port_update_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) port_update_q |-> !port_hit)
+  else $error("port counter read while its update is pending");
 
   bqt_stats_quiet_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n)
