@@ -86,6 +86,7 @@ module bqt_shp
   logic [SERVICE_SLOT_W-1:0] init_count;
   logic                      init_active;
   logic [               5:0] sweep_count;
+  logic [               5:0] sweep_next;
   logic                      tick;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -102,11 +103,13 @@ module bqt_shp
 
   assign init_active = !init_done;
 
+  assign sweep_next  = init_done ? sweep_count + 1'b1 : sweep_count;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_count <= '0;
-    end else if (init_done) begin
-      sweep_count <= sweep_count + 1'b1;
+    end else begin
+      sweep_count <= sweep_next;
     end
   end
 
@@ -154,6 +157,7 @@ module bqt_shp
       .rst_n         (rst_n),
       .refresh_valid (init_done),
       .refresh_port  (sweep_count[PORT_W-1:0]),
+      .refresh_next  (sweep_next[PORT_W-1:0]),
       .charge_valid  (charge.valid && int'(charge.port) < PORTS),
       .charge_port   (charge.port),
       .charge_length (charge.length),

@@ -67,7 +67,8 @@ module bqt_shp_bank
   localparam int unsigned RATE_W = 32;
   localparam int unsigned BURST_W = 20;
   localparam int unsigned INC_HI_W = RATE_W + SHIFT - FRAC_W;
-  localparam int unsigned SUM_W = INT_W + 3;
+  // One bit above the level holds every sum of a refresh before its limits
+  localparam int unsigned LEVEL_W = INT_W + 1;
   localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned NODE_IDX_W = $clog2(DEPTH * LANES);
   localparam int unsigned CIR = 0;
@@ -94,13 +95,18 @@ module bqt_shp_bank
     return (int'(index) * BANKS + BANK) < WORDS;
   endfunction
 
-  // Subtract whole bytes, holding at the most negative level
+  // Subtract whole bytes, holding at the most negative level. Only the low
+  // AMOUNT_W bits pass through the adder, and the borrow picks the high bits
+  // or the high bits less one, which keeps the carry chain short.
   function automatic logic [INT_W-1:0] charge_bucket(logic [INT_W-1:0] value,
                                                      logic [AMOUNT_W-1:0] amount);
-    logic signed [SUM_W-1:0] diff;
-    diff = SUM_W'($signed(value)) - SUM_W'($signed({1'b0, amount}));
-    if (diff < SUM_W'($signed(INT_MIN))) return INT_MIN;
-    return diff[INT_W-1:0];
+    logic [AMOUNT_W:0] low;
+    logic [INT_W-AMOUNT_W-1:0] high;
+    low  = {1'b0, value[AMOUNT_W-1:0]} - {1'b0, amount};
+    high = value[INT_W-1:AMOUNT_W];
+    if (!low[AMOUNT_W]) return {high, low[AMOUNT_W-1:0]};
+    if (high == INT_MIN[INT_W-1:AMOUNT_W]) return INT_MIN;
+    return {high - 1'b1, low[AMOUNT_W-1:0]};
   endfunction
 
   // ==========================================================================
@@ -255,27 +261,27 @@ module bqt_shp_bank
   logic                                   s1_refresh;
   logic      [     SLOT_W-1:0]            s1_index;
   logic      [     LANE_W-1:0]            s1_lane;
+  logic      [      LANES-1:0]            s1_lane_hit;
   logic                                   s1_cir;
 
   logic                                   q1_valid;
   logic      [     SLOT_W-1:0]            q1_index;
   int_word_t                              q1_word;
-  logic                                   q3_valid;
-  logic      [     SLOT_W-1:0]            q3_index;
   int_word_t                              q3_word;
 
   logic                                   s2_valid;
   logic      [     SLOT_W-1:0]            s2_index;
 
+  logic                                   forward1_q;
+  logic                                   forward2_q;
+  logic                                   forward3_q;
   int_word_t                              current;
-  logic      [            1:0][INT_W-1:0] lane_now;
+  int_word_t                              charged_all;
   logic      [            1:0][INT_W-1:0] lane_charged;
   int_word_t                              charged_word;
   logic                                   s1_merge;
   logic      [LANES*DEPTH-1:0]            cir_ok_q;
   logic      [LANES*DEPTH-1:0]            pir_ok_q;
-  logic                                   charge_cir_ok;
-  logic                                   charge_pir_ok;
   logic      [ NODE_IDX_W-1:0]            charge_node;
 
   // A charge read one cycle after a refresh of its word is taken into that
@@ -296,30 +302,48 @@ module bqt_shp_bank
     s1_index <= read_index;
     s1_lane  <= charge_lane;
     s1_cir   <= charge_cir;
+    for (int lane = 0; lane < LANES; lane++) begin
+      s1_lane_hit[lane] <= int'(charge_lane) == lane;
+    end
   end
 
-  // Results not yet readable from the RAM, oldest first
+  // Results not yet readable from the RAM are matched against the read
+  // address one cycle early, so that the forward select leaves a flop. Each
+  // compare names the queue entry as it will stand in stage 1.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward1_q <= 1'b0;
+      forward2_q <= 1'b0;
+      forward3_q <= 1'b0;
+    end else begin
+      forward1_q <= s1_charge && !s1_merge && s1_index == read_index;
+      forward2_q <= s2_valid ? s2_index == read_index : q1_valid && q1_index == read_index;
+      forward3_q <= q2_valid && q2_index == read_index;
+    end
+  end
+
+  // Newest result first
   always_comb begin
     current = int_rdata;
-    if (q3_valid && q3_index == s1_index) current = q3_word;
-    if (q2_valid && q2_index == s1_index) current = q2_word;
-    if (q1_valid && q1_index == s1_index) current = q1_word;
+    if (forward3_q) current = q3_word;
+    if (forward2_q) current = q2_word;
+    if (forward1_q) current = q1_word;
   end
 
-  // Charge of one lane
-  assign lane_now = current[s1_lane];
-  assign lane_charged[CIR] = s1_cir ? charge_bucket(lane_now[CIR], charge_amount) : lane_now[CIR];
-  assign lane_charged[PIR] = charge_bucket(lane_now[PIR], charge_amount);
-
+  // Every lane is charged with its own adders, and the lane of the charge is
+  // picked after them
   always_comb begin
-    charged_word          = current;
-    charged_word[s1_lane] = lane_charged;
+    for (int lane = 0; lane < LANES; lane++) begin
+      charged_all[lane][CIR] = charge_bucket(current[lane][CIR], charge_amount);
+      charged_all[lane][PIR] = charge_bucket(current[lane][PIR], charge_amount);
+      charged_word[lane][CIR] = s1_lane_hit[lane] && s1_cir ? charged_all[lane][CIR] :
+                                                              current[lane][CIR];
+      charged_word[lane][PIR] = s1_lane_hit[lane] ? charged_all[lane][PIR] : current[lane][PIR];
+    end
   end
 
-  assign charge_node = NODE_IDX_W'({s1_index, s1_lane});
-  assign charge_cir_ok = s1_cir ? cir_ok_q[charge_node] && !lane_charged[CIR][INT_W-1] :
-                                  cir_ok_q[charge_node];
-  assign charge_pir_ok = pir_ok_q[charge_node] && !lane_charged[PIR][INT_W-1];
+  assign lane_charged = charged_word[s1_lane];
+  assign charge_node  = NODE_IDX_W'({s1_index, s1_lane});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -334,13 +358,7 @@ module bqt_shp_bank
     q1_word  <= charged_word;
   end
 
-  // Fractional add of the refresh
-  logic [LANES-1:0][1:0][   INT_W-1:0] s2_int;
-  logic [LANES-1:0][1:0][INC_HI_W-1:0] s2_inc_hi;
-  logic [LANES-1:0][1:0]               s2_carry;
-  logic [LANES-1:0][1:0][  FRAC_W-1:0] s2_frac;
-  logic [LANES-1:0][1:0][ BURST_W-1:0] s2_burst;
-  logic [LANES-1:0][1:0]               s2_nonzero;
+  // Fractional add
   logic [LANES-1:0][1:0][INC_HI_W-1:0] inc_hi;
   logic [LANES-1:0][1:0]               carry;
   logic [LANES-1:0][1:0][  FRAC_W-1:0] frac_sum;
@@ -356,6 +374,21 @@ module bqt_shp_bank
       end
     end
   end
+
+  // Stage 2 inputs. The lane that this cycle's charge names is the only one
+  // that a merge in stage 2 can take a charge from, so its inputs are also
+  // kept apart, away from the lane select.
+  logic      [LANES-1:0][         1:0][INC_HI_W-1:0] s2_inc_hi;
+  logic      [LANES-1:0][         1:0]               s2_carry;
+  logic      [LANES-1:0][         1:0][  FRAC_W-1:0] s2_frac;
+  logic      [LANES-1:0][         1:0][ BURST_W-1:0] s2_burst;
+  logic      [LANES-1:0][         1:0]               s2_nonzero;
+  int_word_t                                         s2_int;
+  logic      [      1:0][   INT_W-1:0]               s2_merge_int;
+  logic      [      1:0][INC_HI_W-1:0]               s2_merge_inc_hi;
+  logic      [      1:0]                             s2_merge_carry;
+  logic      [      1:0][ BURST_W-1:0]               s2_merge_burst;
+  logic      [      1:0]                             s2_merge_nonzero;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -378,56 +411,105 @@ module bqt_shp_bank
           s2_nonzero[lane][bucket] <= shape_rdata[lane][bucket].rate != '0;
         end
       end
+      for (int bucket = 0; bucket < 2; bucket++) begin
+        s2_merge_int[bucket]     <= current[charge_lane][bucket];
+        s2_merge_inc_hi[bucket]  <= inc_hi[charge_lane][bucket];
+        s2_merge_carry[bucket]   <= carry[charge_lane][bucket];
+        s2_merge_burst[bucket]   <= shape_rdata[charge_lane][bucket].burst;
+        s2_merge_nonzero[bucket] <= shape_rdata[charge_lane][bucket].rate != '0;
+      end
     end
   end
 
   // ==========================================================================
-  // Stage 2: whole-byte add, merge and saturate
+  // Stage 2: whole-byte add, saturate and merge
   // ==========================================================================
 
-  int_word_t                   final_word;
-  frac_word_t                  final_frac;
-  logic       [LANES-1:0][1:0] refresh_ok;
-  logic       [LANES-1:0][1:0] saturated;
-  logic                        above_burst;
+  int_word_t                         final_word;
+  frac_word_t                        final_frac;
+  logic       [LANES-1:0][      1:0] refresh_ok;
+  logic       [LANES-1:0][      1:0] plain_ok;
+  logic       [LANES-1:0][      1:0] plain_full;
+  int_word_t                         plain_word;
+  logic       [      1:0]            merge_ok;
+  logic       [      1:0]            merge_full;
+  logic       [      1:0][INT_W-1:0] merge_word;
 
+  // Lanes without a charge. The sum and its excess over the burst are each
+  // one adder tree from flops.
   always_comb begin
-    above_burst = 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
       for (int bucket = 0; bucket < 2; bucket++) begin
-        logic signed [SUM_W-1:0] base;
-        logic signed [SUM_W-1:0] taken;
-        logic signed [SUM_W-1:0] added;
-        logic        [INT_W-1:0] sum;
-        logic signed [SUM_W-1:0] excess;
-        logic signed [SUM_W-1:0] below;
-        logic        [INT_W-1:0] low;
-        logic                    take;
+        logic [LEVEL_W-1:0] base;
+        logic [LEVEL_W-1:0] step;
+        logic [LEVEL_W-1:0] carry_in;
+        logic [LEVEL_W-1:0] burst;
+        logic [LEVEL_W-1:0] sum;
+        logic [LEVEL_W-1:0] excess;
+        base = LEVEL_W'($signed(s2_int[lane][bucket]));
+        step = LEVEL_W'(s2_inc_hi[lane][bucket]);
+        carry_in = LEVEL_W'(s2_carry[lane][bucket]);
+        burst = LEVEL_W'(s2_burst[lane][bucket]);
+        sum = base + step + carry_in;
+        excess = base + step + carry_in - burst;
+        plain_full[lane][bucket] = !excess[LEVEL_W-1];
+        plain_word[lane][bucket] = plain_full[lane][bucket] ? INT_W'(s2_burst[lane][bucket]) :
+                                                              sum[INT_W-1:0];
+        plain_ok[lane][bucket] = s2_nonzero[lane][bucket] && !sum[LEVEL_W-1];
+      end
+    end
+  end
 
-        take = s1_merge && int'(s1_lane) == lane && (bucket == PIR || s1_cir);
-        base = SUM_W'($signed(s2_int[lane][bucket]));
-        taken = take ? SUM_W'($signed({1'b0, charge_amount})) : '0;
-        added = SUM_W'($signed({1'b0, s2_inc_hi[lane][bucket]})) +
-            SUM_W'($signed({1'b0, s2_carry[lane][bucket]}));
+  // The merged lane takes the charge first, then the refresh, each with its
+  // own limit. The limits are compared with the charge side by side rather
+  // than on the new level.
+  always_comb begin
+    for (int bucket = 0; bucket < 2; bucket++) begin
+      logic [AMOUNT_W-1:0] amount;
+      logic [ LEVEL_W-1:0] base;
+      logic [ LEVEL_W-1:0] step;
+      logic [ LEVEL_W-1:0] carry_in;
+      logic [ LEVEL_W-1:0] burst;
+      logic [ LEVEL_W-1:0] taken;
+      logic [ LEVEL_W-1:0] sum;
+      logic [ LEVEL_W-1:0] excess;
+      logic [   INT_W-1:0] room;
+      logic                below;
 
-        // Charge first, then refresh, each with its own limit
-        sum = INT_W'(base + added - taken);
-        excess = base + added - taken - SUM_W'($signed({1'b0, s2_burst[lane][bucket]}));
-        below = base - taken - SUM_W'($signed(INT_MIN));
-        low = INT_MIN | INT_W'(added);
+      amount = (bucket == PIR || s1_cir) ? charge_amount : '0;
+      base = LEVEL_W'($signed(s2_merge_int[bucket]));
+      step = LEVEL_W'(s2_merge_inc_hi[bucket]);
+      carry_in = LEVEL_W'(s2_merge_carry[bucket]);
+      burst = LEVEL_W'(s2_merge_burst[bucket]);
+      taken = LEVEL_W'(amount);
+      sum = base + step + carry_in - taken;
+      excess = base + step + carry_in - taken - burst;
+      room = s2_merge_int[bucket] ^ INT_MIN;
+      below = room < INT_W'(amount);
 
-        saturated[lane][bucket] = below >= 0 && excess >= 0;
-        if (below < 0) begin
-          final_word[lane][bucket] = low;
-        end else if (excess >= 0) begin
-          final_word[lane][bucket] = INT_W'(s2_burst[lane][bucket]);
+      merge_full[bucket] = !below && !excess[LEVEL_W-1];
+      if (below) begin
+        merge_word[bucket] = INT_MIN | INT_W'(step + carry_in);
+      end else if (merge_full[bucket]) begin
+        merge_word[bucket] = INT_W'(s2_merge_burst[bucket]);
+      end else begin
+        merge_word[bucket] = sum[INT_W-1:0];
+      end
+      merge_ok[bucket] = s2_merge_nonzero[bucket] && !below && !sum[LEVEL_W-1];
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int bucket = 0; bucket < 2; bucket++) begin
+        if (s1_merge && s1_lane_hit[lane]) begin
+          final_word[lane][bucket] = merge_word[bucket];
+          final_frac[lane][bucket] = merge_full[bucket] ? '0 : s2_frac[lane][bucket];
+          refresh_ok[lane][bucket] = merge_ok[bucket];
         end else begin
-          final_word[lane][bucket] = sum;
-        end
-        final_frac[lane][bucket] = saturated[lane][bucket] ? '0 : s2_frac[lane][bucket];
-        refresh_ok[lane][bucket] = s2_nonzero[lane][bucket] && !final_word[lane][bucket][INT_W-1];
-        if ($signed(final_word[lane][bucket]) > $signed({2'b00, s2_burst[lane][bucket]})) begin
-          above_burst = 1'b1;
+          final_word[lane][bucket] = plain_word[lane][bucket];
+          final_frac[lane][bucket] = plain_full[lane][bucket] ? '0 : s2_frac[lane][bucket];
+          refresh_ok[lane][bucket] = plain_ok[lane][bucket];
         end
       end
     end
@@ -440,11 +522,9 @@ module bqt_shp_bank
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       q2_valid     <= 1'b0;
-      q3_valid     <= 1'b0;
       frac_write_q <= 1'b0;
     end else begin
       q2_valid     <= s2_valid || q1_valid;
-      q3_valid     <= q2_valid;
       frac_write_q <= s2_valid;
     end
   end
@@ -452,7 +532,6 @@ module bqt_shp_bank
   always_ff @(posedge clk) begin
     q2_index     <= s2_valid ? s2_index : q1_index;
     q2_word      <= s2_valid ? final_word : q1_word;
-    q3_index     <= q2_index;
     q3_word      <= q2_word;
     frac_index_q <= s2_index;
     frac_word_q  <= final_frac;
@@ -472,8 +551,12 @@ module bqt_shp_bank
           cir_ok_q[node] <= refresh_ok[node%LANES][CIR];
           pir_ok_q[node] <= refresh_ok[node%LANES][PIR];
         end else if (s1_charge && int'(charge_node) == node) begin
-          cir_ok_q[node] <= charge_cir_ok;
-          pir_ok_q[node] <= charge_pir_ok;
+          if (s1_cir && charged_all[node%LANES][CIR][INT_W-1]) begin
+            cir_ok_q[node] <= 1'b0;
+          end
+          if (charged_all[node%LANES][PIR][INT_W-1]) begin
+            pir_ok_q[node] <= 1'b0;
+          end
         end
       end
     end
@@ -515,6 +598,18 @@ module bqt_shp_bank
   logic [31:0] cycle;
   logic [SLOTS-1:0][31:0] last_read;
   logic [SLOTS-1:0] seen;
+  logic above_burst;
+
+  always_comb begin
+    above_burst = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int bucket = 0; bucket < 2; bucket++) begin
+        if ($signed(final_word[lane][bucket]) > $signed({2'b00, s2_burst[lane][bucket]})) begin
+          above_burst = 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (s1_refresh) begin

@@ -21,6 +21,7 @@ module bqt_shp_port
     // Refresh of one port a cycle
     input logic              refresh_valid,
     input logic [PORT_W-1:0] refresh_port,
+    input logic [PORT_W-1:0] refresh_next,
 
     // Charges
     input logic              charge_valid,
@@ -49,7 +50,10 @@ module bqt_shp_port
   localparam int unsigned FRAC_W = 26;
   localparam int unsigned SHIFT = 4;
   localparam int unsigned INC_HI_W = RATE_W + SHIFT - FRAC_W;
-  localparam int unsigned SUM_W = INT_W + 4;
+  // One bit above the level holds every sum of a refresh before its limits,
+  // the level less two frames and the level above the floor included. Each
+  // extra bit lengthens the carry chain.
+  localparam int unsigned SUM_W = INT_W + 1;
   localparam int unsigned TAKEN_W = LEN_W + 2;
   localparam int unsigned CIR = 0;
   localparam int unsigned PIR = 1;
@@ -78,30 +82,11 @@ module bqt_shp_port
 
   // Two frames of bytes always sum to less than 2^TAKEN_W, so only the low
   // bits of a level pass through an adder. The borrow then picks the high
-  // bits or the high bits less one, which keeps the carry chain after a late
-  // charge short.
+  // bits or the high bits less one.
   function automatic logic [TAKEN_W:0] take_low(logic [TAKEN_W-1:0] value, frame_t first,
                                                 frame_t second);
     return {1'b0, value} - (TAKEN_W + 1)'(first.length) - (TAKEN_W + 1)'(first.extra) -
         (TAKEN_W + 1)'(second.length) - (TAKEN_W + 1)'(second.extra);
-  endfunction
-
-  // Whether a value falls below zero once both frames are taken. It needs
-  // only the borrow of the low bits and tests on the high bits.
-  function automatic logic short_of(sum_t value, frame_t first, frame_t second);
-    logic [TAKEN_W:0] taken;
-    taken = (TAKEN_W + 1)'(first.length) + (TAKEN_W + 1)'(first.extra) +
-        (TAKEN_W + 1)'(second.length) + (TAKEN_W + 1)'(second.extra);
-    return value < 0 || value[SUM_W-1:TAKEN_W] == '0 && {1'b0, value[TAKEN_W-1:0]} < taken;
-  endfunction
-
-  function automatic sum_t take(sum_t value, frame_t first, frame_t second);
-    logic [TAKEN_W:0] low;
-    logic [SUM_W-TAKEN_W-1:0] high;
-    low  = take_low(value[TAKEN_W-1:0], first, second);
-    high = value[SUM_W-1:TAKEN_W];
-    if (low[TAKEN_W]) high = high - 1'b1;
-    return {high, low[TAKEN_W-1:0]};
   endfunction
 
   // Subtract whole bytes, holding at the most negative level. The level can
@@ -117,36 +102,129 @@ module bqt_shp_port
     return {high - 1'b1, low[TAKEN_W-1:0]};
   endfunction
 
-  logic [ PORTS-1:0][   KINDS-1:0][ INT_W-1:0] int_q;
-  logic [ PORTS-1:0][   KINDS-1:0][FRAC_W-1:0] frac_q;
-  logic [ PORTS-1:0][   KINDS-1:0]             ok_q;
+  logic [PORTS-1:0][KINDS-1:0][ INT_W-1:0] int_q;
+  logic [PORTS-1:0][KINDS-1:0][FRAC_W-1:0] frac_q;
+  logic [PORTS-1:0][KINDS-1:0]             ok_q;
 
   // ==========================================================================
-  // Stage A: fractional add
+  // Charge options
   // ==========================================================================
 
-  logic                                        a_valid;
-  logic                                        b_valid;
-  logic [PORT_W-1:0]                           b_port;
-  logic [ PORTS-1:0]                           b_select;
-  logic [ KINDS-1:0][INC_HI_W-1:0]             b_inc_hi;
-  logic [ KINDS-1:0]                           b_carry;
-  logic [ KINDS-1:0][ BURST_W-1:0]             b_burst;
-  logic [ KINDS-1:0]                           b_nonzero;
-  logic [ KINDS-1:0][   INT_W-1:0]             b_base;
-  logic [ KINDS-1:0][INC_HI_W-1:0]             a_inc_hi;
-  logic [ KINDS-1:0]                           a_carry;
-  logic [ KINDS-1:0][  FRAC_W-1:0]             a_frac;
+  // Every update is built for each mix of the two charges, and the valid
+  // bits pick one at the end. The commit's valid arrives late in the cycle,
+  // so it must not gate an adder input.
+  localparam int unsigned OPTIONS = 4;
+  localparam int unsigned WITH_CHARGE = 1;
+  localparam int unsigned WITH_XCHARGE = 2;
+
+  logic [KINDS-1:0] charge_kind;
+  logic [KINDS-1:0] xcharge_kind;
+
+  assign charge_kind[CIR]   = charge_cir;
+  assign charge_kind[PIR]   = 1'b1;
+  assign charge_kind[XCAP]  = 1'b0;
+  assign xcharge_kind[CIR]  = 1'b0;
+  assign xcharge_kind[PIR]  = 1'b1;
+  assign xcharge_kind[XCAP] = 1'b1;
+
+  function automatic int unsigned option(logic with_charge, logic with_xcharge);
+    return (with_charge ? WITH_CHARGE : 0) + (with_xcharge ? WITH_XCHARGE : 0);
+  endfunction
+
+  function automatic sum_t frames_taken(frame_t first, frame_t second);
+    return sum_t'(first.length) + sum_t'(first.extra) + sum_t'(second.length) +
+        sum_t'(second.extra);
+  endfunction
+
+  // ==========================================================================
+  // Stage A: fractional add and the sums before charges
+  // ==========================================================================
+
+  logic                                       a_valid;
+  logic [ PORTS-1:0]                          a_select;
+  logic                                       b_valid;
+  logic [PORT_W-1:0]                          b_port;
+  logic [ PORTS-1:0]                          b_select;
+  logic [ KINDS-1:0][INC_HI_W-1:0]            b_inc_hi;
+  logic [ KINDS-1:0]                          b_carry;
+  logic [ KINDS-1:0][ BURST_W-1:0]            b_burst;
+  logic [ KINDS-1:0]                          b_nonzero;
+  logic [ KINDS-1:0][   INT_W-1:0]            b_level;
+  logic [ KINDS-1:0][         1:0][SUM_W-1:0] b_plain;
+  logic [ KINDS-1:0][         1:0][SUM_W-1:0] b_room;
+  logic [ KINDS-1:0][   SUM_W-1:0]            b_taken;
+  logic [ KINDS-1:0][ SHAPE_W-1:0]            a_shape;
+  logic [ KINDS-1:0][   INT_W-1:0]            a_level;
+  logic [ KINDS-1:0][  FRAC_W-1:0]            a_frac_old;
+  logic [ OVH_W-1:0]                          a_overhead;
+  logic [ KINDS-1:0][INC_HI_W-1:0]            a_inc_hi;
+  logic [ KINDS-1:0]                          a_carry;
+  logic [ KINDS-1:0][  FRAC_W-1:0]            a_frac;
+  logic [ KINDS-1:0][         1:0][SUM_W-1:0] a_plain;
+  logic [ KINDS-1:0][         1:0][SUM_W-1:0] a_room;
+  logic [ KINDS-1:0][   SUM_W-1:0]            a_taken;
 
   assign a_valid = refresh_valid && int'(refresh_port) < PORTS;
 
+  // The refreshed port is decoded one cycle ahead, so that its select of the
+  // settings and buckets starts from flops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_select <= PORTS'(1);
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        a_select[port] <= int'(refresh_next) == port;
+      end
+    end
+  end
+
+  always_comb begin
+    a_shape    = '0;
+    a_level    = '0;
+    a_frac_old = '0;
+    a_overhead = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      if (a_select[port]) begin
+        a_shape |= shape[port];
+        a_level |= int_q[port];
+        a_frac_old |= frac_q[port];
+        a_overhead |= overhead[port];
+      end
+    end
+  end
+
+  // The whole-byte sums start from the level before this cycle's charges and
+  // are built for both values of the fractional carry, which comes late. The
+  // charges of this cycle on the port are kept apart and taken in stage B.
   always_comb begin
     for (int kind = 0; kind < KINDS; kind++) begin
       logic [RATE_W+SHIFT-1:0] increment;
-      increment = {shape[refresh_port][kind][BURST_W+:RATE_W], SHIFT'(0)};
+      sum_t                    base;
+      sum_t                    step;
+      sum_t                    limit;
+      sum_t                    choice      [OPTIONS];
+      logic                    charge_hit;
+      logic                    xcharge_hit;
+
+      increment = {a_shape[kind][BURST_W+:RATE_W], SHIFT'(0)};
       a_inc_hi[kind] = increment[FRAC_W+:INC_HI_W];
-      {a_carry[kind], a_frac[kind]} =
-          {1'b0, frac_q[refresh_port][kind]} + {1'b0, increment[FRAC_W-1:0]};
+      {a_carry[kind], a_frac[kind]} = {1'b0, a_frac_old[kind]} + {1'b0, increment[FRAC_W-1:0]};
+
+      base = widen(a_level[kind]);
+      step = sum_t'({1'b0, a_inc_hi[kind]});
+      limit = sum_t'({1'b0, a_shape[kind][BURST_W-1:0]});
+      for (int carry_in = 0; carry_in < 2; carry_in++) begin
+        a_plain[kind][carry_in] = base + step + sum_t'(carry_in);
+        a_room[kind][carry_in]  = base + step + sum_t'(carry_in) - limit;
+      end
+
+      for (int unsigned pick = 0; pick < OPTIONS; pick++) begin
+        choice[pick] = frames_taken(frame(pick[0], charge_length, a_overhead),
+                                    frame(pick[1], xcharge_length, a_overhead));
+      end
+      charge_hit = charge_valid && charge_kind[kind] && charge_port == refresh_port;
+      xcharge_hit = xcharge_valid && xcharge_kind[kind] && xcharge_port == refresh_port;
+      a_taken[kind] = choice[option(charge_hit, xcharge_hit)];
     end
   end
 
@@ -160,42 +238,71 @@ module bqt_shp_port
 
   always_ff @(posedge clk) begin
     if (a_valid) begin
-      b_port <= refresh_port;
-      for (int port = 0; port < PORTS; port++) begin
-        b_select[port] <= int'(refresh_port) == port;
-      end
+      b_port   <= refresh_port;
+      b_select <= a_select;
       b_inc_hi <= a_inc_hi;
       b_carry  <= a_carry;
+      b_level  <= a_level;
+      b_plain  <= a_plain;
+      b_room   <= a_room;
+      b_taken  <= a_taken;
       for (int kind = 0; kind < KINDS; kind++) begin
-        b_burst[kind]   <= shape[refresh_port][kind][BURST_W-1:0];
-        b_nonzero[kind] <= shape[refresh_port][kind][BURST_W+:RATE_W] != '0;
+        b_burst[kind]   <= a_shape[kind][BURST_W-1:0];
+        b_nonzero[kind] <= a_shape[kind][BURST_W+:RATE_W] != '0;
       end
     end
   end
 
   // ==========================================================================
-  // Stage B: whole-byte add merged with this cycle's charges
+  // Stage B: refresh merged with the charges of both cycles
   // ==========================================================================
 
+  typedef struct packed {
+    logic [INT_W-1:0] level;
+    logic             ok;
+    logic             clear;
+  } refresh_t;
+
+  // Charges first, then the refresh, each with its own limit. The charges of
+  // stage A and of this cycle are taken together. A level that the first of
+  // them would hold at the floor stays below it after the second, so one
+  // floor test on the sum gives the same result. The limits are compared
+  // with the charges side by side rather than on the final level, and the
+  // sign of the unclamped sum gives the new ok bit.
+  function automatic refresh_t refresh_bucket(sum_t plain, sum_t room, sum_t floor_room,
+                                              sum_t taken, logic [INT_W-1:0] added,
+                                              logic [BURST_W-1:0] burst, logic nonzero);
+    refresh_t result;
+    sum_t     remain;
+    logic     excess;
+    logic     below;
+
+    remain = plain - taken;
+    excess = room - taken >= 0;
+    below = floor_room - taken < 0;
+
+    result.clear = !below && excess;
+    if (below) begin
+      result.level = INT_MIN | added;
+    end else if (excess) begin
+      result.level = INT_W'(burst);
+    end else begin
+      result.level = INT_W'(remain);
+    end
+    result.ok = nonzero && remain >= 0;
+    return result;
+  endfunction
+
   logic [OVH_W-1:0]            refresh_overhead;
-  logic [KINDS-1:0]            charge_uses;
-  logic [KINDS-1:0]            xcharge_uses;
-  logic                        refresh_charge;
-  logic                        refresh_xcharge;
+  logic                        refresh_charge_valid;
+  logic                        refresh_xcharge_valid;
   logic [KINDS-1:0][INT_W-1:0] refresh_level;
   logic [KINDS-1:0]            refresh_ok;
   logic [KINDS-1:0]            refresh_clear;
 
-  assign charge_uses[CIR] = charge_valid && charge_cir;
-  assign charge_uses[PIR] = charge_valid;
-  assign charge_uses[XCAP] = 1'b0;
-  assign xcharge_uses[CIR] = 1'b0;
-  assign xcharge_uses[PIR] = xcharge_valid;
-  assign xcharge_uses[XCAP] = xcharge_valid;
-
   // Charges of the refreshed port
-  assign refresh_charge = charge_valid && charge_port == b_port;
-  assign refresh_xcharge = xcharge_valid && xcharge_port == b_port;
+  assign refresh_charge_valid  = charge_valid && charge_port == b_port;
+  assign refresh_xcharge_valid = xcharge_valid && xcharge_port == b_port;
 
   // Only a charge of b_port is taken here, so its overhead is selected by the
   // registered one-hot b_select and stays off the charge port's path.
@@ -208,43 +315,40 @@ module bqt_shp_port
 
   always_comb begin
     for (int kind = 0; kind < KINDS; kind++) begin
-      sum_t base;
-      sum_t added;
-      frame_t first;
-      frame_t second;
-      sum_t plain;
-      sum_t room;
-      sum_t floor_room;
-      logic [INT_W-1:0] remain;
-      logic excess;
-      logic below;
+      refresh_t             choice     [OPTIONS];
+      refresh_t             picked;
+      sum_t                 plain;
+      sum_t                 room;
+      sum_t                 floor_room;
+      logic     [INT_W-1:0] added;
 
-      // Bounds from the bucket alone
-      base = widen(b_base[kind]);
-      added = sum_t'({1'b0, b_inc_hi[kind]}) + sum_t'({1'b0, b_carry[kind]});
-      plain = base + added;
-      room = plain - sum_t'({1'b0, b_burst[kind]});
-      floor_room = base - widen(INT_MIN);
+      plain = b_plain[kind][b_carry[kind]];
+      room = b_room[kind][b_carry[kind]];
+      floor_room = widen(b_level[kind]) - widen(INT_MIN);
+      added = INT_W'(b_inc_hi[kind]) + INT_W'(b_carry[kind]);
 
-      first = frame(charge_uses[kind] && refresh_charge, charge_length, refresh_overhead);
-      second = frame(xcharge_uses[kind] && refresh_xcharge, xcharge_length, refresh_overhead);
-
-      // Charges first, then the refresh, each with its own limit. The three
-      // limits are compared with the charges side by side rather than on the
-      // final level, and the sign of the unclamped sum gives the new ok bit.
-      remain = INT_W'(take(plain, first, second));
-      excess = !short_of(room, first, second);
-      below = short_of(floor_room, first, second);
-
-      refresh_clear[kind] = !below && excess;
-      if (below) begin
-        refresh_level[kind] = INT_MIN | INT_W'(added);
-      end else if (excess) begin
-        refresh_level[kind] = INT_W'(b_burst[kind]);
-      end else begin
-        refresh_level[kind] = remain;
+      for (int unsigned pick = 0; pick < OPTIONS; pick++) begin
+        choice[pick] = refresh_bucket(
+          plain,
+          room,
+          floor_room,
+          b_taken[kind] + frames_taken(
+            frame(
+              pick[0] && charge_kind[kind], charge_length, refresh_overhead
+            ),
+            frame(
+              pick[1] && xcharge_kind[kind], xcharge_length, refresh_overhead)
+          ),
+          added,
+          b_burst[kind],
+          b_nonzero[kind]
+        );
       end
-      refresh_ok[kind] = b_nonzero[kind] && !short_of(plain, first, second);
+
+      picked = choice[option(refresh_charge_valid, refresh_xcharge_valid)];
+      refresh_level[kind] = picked.level;
+      refresh_ok[kind] = picked.ok;
+      refresh_clear[kind] = picked.clear;
     end
   end
 
@@ -260,18 +364,26 @@ module bqt_shp_port
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
       for (int kind = 0; kind < KINDS; kind++) begin
-        logic   charge_hit;
-        logic   xcharge_hit;
-        frame_t first;
-        frame_t second;
+        logic [INT_W-1:0] choice      [OPTIONS];
+        logic             charge_hit;
+        logic             xcharge_hit;
+
+        for (int unsigned pick = 0; pick < OPTIONS; pick++) begin
+          choice[pick] = charge_bucket(
+            int_q[port][kind],
+            frame(
+              pick[0], charge_length, overhead[port]
+            ),
+            frame(
+              pick[1], xcharge_length, overhead[port])
+          );
+        end
 
         // A commit and an express start on one port are taken together
-        charge_hit = charge_uses[kind] && int'(charge_port) == port;
-        xcharge_hit = xcharge_uses[kind] && int'(xcharge_port) == port;
-        first = frame(charge_hit, charge_length, overhead[port]);
-        second = frame(xcharge_hit, xcharge_length, overhead[port]);
+        charge_hit = charge_valid && charge_kind[kind] && int'(charge_port) == port;
+        xcharge_hit = xcharge_valid && xcharge_kind[kind] && int'(xcharge_port) == port;
         charged[port][kind] = charge_hit || xcharge_hit;
-        charged_level[port][kind] = charge_bucket(int_q[port][kind], first, second);
+        charged_level[port][kind] = choice[option(charge_hit, xcharge_hit)];
       end
     end
   end
@@ -305,45 +417,13 @@ module bqt_shp_port
     end
   end
 
-  // Stage B reads the refreshed bucket from b_base rather than from int_q, to
-  // keep the port select off its adders. b_base is loaded with the value that
-  // the update above writes, so a charge in this cycle is not lost. a_base
-  // selects its port from registers ahead of the adders, where the late
-  // charge meets no port select.
-  logic [KINDS-1:0][INT_W-1:0] a_base;
-
-  always_comb begin
-    for (int kind = 0; kind < KINDS; kind++) begin
-      frame_t first;
-      frame_t second;
-
-      first = frame(charge_uses[kind] && charge_port == refresh_port, charge_length,
-                    overhead[refresh_port]);
-      second = frame(xcharge_uses[kind] && xcharge_port == refresh_port, xcharge_length,
-                     overhead[refresh_port]);
-      a_base[kind] = charge_bucket(int_q[refresh_port][kind], first, second);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (a_valid) begin
-      for (int kind = 0; kind < KINDS; kind++) begin
-        if (b_valid && b_port == refresh_port) begin
-          b_base[kind] <= refresh_level[kind];
-        end else begin
-          b_base[kind] <= a_base[kind];
-        end
-      end
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frac_q <= '0;
     end else begin
       for (int port = 0; port < PORTS; port++) begin
         for (int kind = 0; kind < KINDS; kind++) begin
-          if (a_valid && int'(refresh_port) == port) begin
+          if (a_valid && a_select[port]) begin
             frac_q[port][kind] <= a_frac[kind];
           end else if (b_valid && b_select[port] && refresh_clear[kind]) begin
             frac_q[port][kind] <= '0;
@@ -407,6 +487,16 @@ module bqt_shp_port
         refresh_port,
         cycle - last_refresh[refresh_port]
     );
+
+  bqt_shp_port_refresh_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      a_valid && b_valid |-> refresh_port != b_port)
+  else $error("bqt_shp_port: port %0d refreshed in consecutive cycles", b_port);
+
+  bqt_shp_port_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      a_valid |-> a_select == PORTS'(1) << refresh_port)
+  else $error("bqt_shp_port: refresh select differs from port %0d", refresh_port);
 
   bqt_shp_port_charge_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) charge_valid |-> int'(charge_port) < PORTS)
