@@ -23,9 +23,24 @@ set apb_out_min      [expr {0.01 * $apb_period}]
 create_clock -name clk  -period $core_period [get_ports clk]
 create_clock -name pclk -period $apb_period  [get_ports pclk]
 
-# Every crossing goes through the synchronizers or a request and acknowledge
-# handshake whose data is held stable, so no path between the clocks is timed.
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+# The clocks are unrelated. Every crossing goes through the synchronizers or
+# the register bridge, whose request and response data are held stable while
+# the control bit passes a two-flop synchronizer. The groups keep their paths
+# so that each crossing can be bounded below.
+set_clock_groups -asynchronous -allow_paths \
+    -group [get_clocks clk] -group [get_clocks pclk]
+
+# The held data must settle before the synchronized control lets the far side
+# sample it, which takes at least two cycles of the far clock. One core period
+# bounds every crossing path, data and synchronizer inputs alike, in both
+# directions, without the clock latencies. Hold has no meaning between the
+# clocks.
+set_max_delay $core_period -ignore_clock_latency \
+    -from [get_clocks pclk] -to [get_clocks clk]
+set_max_delay $core_period -ignore_clock_latency \
+    -from [get_clocks clk] -to [get_clocks pclk]
+set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
+set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]
 
 # ============================================================================
 # Core clock ports
