@@ -148,6 +148,31 @@ report_checks -path_count 50                > $out_dir/reports/paths.txt
 report_checks -path_count 1000 -format end  > $out_dir/reports/endpoints.txt
 
 # ============================================================================
+# Clock crossings
+# ============================================================================
+
+# The constraints bound every path between the two clocks by a maximum
+# delay. A direction with no timed path means that the bound is gone, which
+# fails the run rather than leaving the crossing unchecked.
+set crossings {
+  pclk clk
+  clk  pclk
+}
+
+set crossing_worst [dict create]
+foreach {from to} $crossings {
+  set crossing_file $out_dir/reports/crossing_${from}_${to}.txt
+  report_checks -from [get_clocks $from] -to [get_clocks $to] -path_count 4 > $crossing_file
+  set channel [open $crossing_file]
+  set text [read $channel]
+  close $channel
+  if {![regexp -line {^Endpoint (\S+), slack (-?[0-9.]+)} $text -> pin slack]} {
+    error "synth: no timed path from $from to $to in $crossing_file"
+  }
+  dict set crossing_worst "$from $to" [list $slack $pin]
+}
+
+# ============================================================================
 # Per-unit figures
 # ============================================================================
 
@@ -290,6 +315,11 @@ foreach unit $unit_names {
   puts $summary [format "%-9s %9d %7d %12.1f %12.1f %12.1f %11s %9d" \
       $unit [dict get $cell_count $unit] [dict get $macro_count $unit] \
       $logic $macro [expr {$logic + $macro}] $slack_text [dict get $failing $unit]]
+}
+puts $summary ""
+foreach {from to} $crossings {
+  lassign [dict get $crossing_worst "$from $to"] slack pin
+  puts $summary [format "crossing %-4s to %-4s worst_ps %.0f at %s" $from $to $slack $pin]
 }
 puts $summary ""
 puts $summary "Slack is setup at the slow corner with ideal clocks and wires by fan-out."
