@@ -257,10 +257,12 @@ outcome.
      - Dropped, reason 2 (disabled)
    * - 3
      - Express queue of port p
-     - Dropped, reason 7, when port p already holds 16 reserved express
-       entries. Dropped, reason 8, when the express pool has fewer than
-       max(1, ceil(EXPRESS_MAX_LEN / 64)) cells free. Otherwise admitted to the
-       express pool and one entry reserved
+     - Dropped, reason 9 (express port disabled), when PORT_CTRL[p].enable is
+       clear. Dropped, reason 7, when port p already holds 16 reserved express
+       entries. Dropped, reason 8, when the express pool has fewer than N cells
+       free. Dropped, reason 10 (express share), when E[p] + N is above the
+       port share S (section 4.7). Otherwise admitted to the express pool and
+       one entry reserved
    * - 4
      - Lossless: ``prio`` equals the priority of an enabled lossless class c
      - Pair (in_port, c). Admitted to the shared pool when the pair's shared
@@ -278,7 +280,7 @@ The shared pool's free count is SHARED_LIMIT - SHARED_USED, or zero when that is
 negative. The express pool's free count is EXPRESS_LIMIT - EXPRESS_USED. An
 express entry is reserved at the decision and freed when the express frame
 starts on egress, so two express frames in quick succession never share one
-entry.
+entry. N, E[p] and S are defined in section 4.7.
 
 4.2 Pools and counts
 --------------------
@@ -373,6 +375,69 @@ shared count of a lossless frame in the shared pool, the headroom count of a
 frame in the headroom pool) and, for a regular queue, its queue's cell count.
 The lossless classes must not be changed while lossless frames are buffered.
 
+4.7 Express port shares
+-----------------------
+
+Every egress port may hold at most its own share of the express pool, so that
+express frames held by a disabled port never block sync traffic of the other
+ports. The quantities of the express tests of step 3 are given in the
+following table. Divisions round down, and EXPRESS_MAX_LEN above 9,216 acts as
+9,216.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Name
+     - Value
+   * - N
+     - Cells of the longest express frame, max(1, ceil(EXPRESS_MAX_LEN / 64))
+   * - S
+     - Share of each port in cells, max(N, EXPRESS_LIMIT / 16)
+   * - E[p]
+     - Express cells of egress port p (EXPRESS_PORT_USED[p]), charged one cell
+       for each kept beat of an admitted express frame of port p as the beat
+       is accepted, and reduced by the frame's cell count at its release
+       (section 4.6)
+
+The enable tested at step 3 is PORT_CTRL[p].enable at the decision. A decision
+made while PORT_CTRL[p] is written uses the old or the new value, as for a
+QCFG write (section 10), and later decisions use the new value. Frames for a
+disabled port are counted in DROP_COUNT[9] only.
+
+Because a frame takes at most N cells and the frames of one port are
+admitted only while E[p] + N is at most S, E[p] never exceeds S under a steady
+configuration. With EXPRESS_LIMIT at least 16 x N the shares together fit the
+pool, so a frame that passes the share test also passes the pool test. With a
+smaller EXPRESS_LIMIT every share is N, and the pool test (reason 8) decides
+between ports.
+
+The edge cases are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Port disabled between a frame's decision and its last beat
+     - The decision stands. The frame is written, counted in E[p] and
+       EXPRESS_USED, and placed in the port's express FIFO at its last beat.
+       It waits there with its entry until the port is enabled again, and
+       then leaves in arrival order
+   * - Express frames waiting on a port that is disabled
+     - They keep their entries and cells, at most 16 entries and S cells.
+       New express frames for the port are dropped with reason 9 while it is
+       disabled. The other ports keep their own shares
+   * - Port enabled while E[p] + N is above S
+     - Enabling changes no count. Frames for the port are dropped with
+       reason 10 until the waiting frames leave and their releases bring
+       E[p] + N down to S
+   * - EXPRESS_LIMIT or EXPRESS_MAX_LEN written under traffic
+     - N and S follow the new values from the next decision on. Frames
+       already held above a smaller share stay, and the port's frames are
+       dropped with reason 10 until E[p] + N is at most S
+
 5. Egress
 =========
 
@@ -443,25 +508,26 @@ ranges and parents must agree (section 12).
 6.2 Eligibility
 ---------------
 
-A queue is eligible when it holds a frame, its priority is not paused on its
-port and the port's descriptor FIFO for that priority has room. Each port has
-one such FIFO per priority, of depth 2. A service or site is in its committed
-state when its CIR and PIR buckets are both non-negative and its CIR rate is
-not zero, and in its excess state when only its PIR bucket is non-negative and
-its PIR rate is not zero. A node with a negative PIR bucket is not eligible.
+A queue is eligible when it holds a frame and its priority is not paused for
+the decision (section 6.4). A service or site is in its committed state when
+its CIR and PIR buckets are both non-negative and its CIR rate is not zero, and
+in its excess state when only its PIR bucket is non-negative and its PIR rate
+is not zero. A node with a negative PIR bucket is not eligible. A service or
+site with no eligible queue below it is not eligible. Room in the descriptor
+FIFOs is not an eligibility term at any level.
 
 6.3 Policies
 ------------
 
 A service serves its queues 0 and 1 by strict priority, queue 0 first, and
-queues 2 to 7 by DWRR with a per-queue quantum.
+queues 2 to 7 by DWRR with a per-queue quantum. A backlogged strict-priority
+queue whose priority is not paused therefore takes all the bandwidth that the
+shapers of its service, site and port allow, and the DWRR queues of the service
+get none of it.
 
 A site serves its services, and a port its sites, as follows. Children in their
 committed state are served first, in round robin. Children in their excess
-state are then served by DWRR with a per-node quantum. A port is ready when it
-is enabled, has eligible work and its PIR bucket is non-negative. Ready ports
-whose CIR bucket is non-negative are served first, then the other ready ports,
-each group in round robin.
+state are then served by DWRR with a per-node quantum.
 
 DWRR works on a signed deficit per child. The child at the DWRR pointer is
 served while its deficit is positive. Each frame it sends in its excess state
@@ -477,24 +543,136 @@ length. Smaller quanta give the same shares at a lower decision rate.
 Frames picked in a node's committed state are not charged to its deficit, so
 committed traffic does not use up the node's share of the excess.
 
+Each port has one descriptor FIFO per egress priority, of depth D. A decision's
+descriptor waits in the FIFO of its port and priority from the decision's
+commit until its frame starts (section 5.3). For readiness a frame of n bytes
+counts as max(1, ceil(n / 64)) cells. The values are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - Value
+     - Meaning
+   * - D
+     - 4
+     - Descriptor FIFO depth per port and priority
+   * - K
+     - 2
+     - Waiting descriptors in unpaused priorities below which a port is ready
+   * - L
+     - 3
+     - Waiting cells in unpaused priorities below which a port is ready
+   * - H
+     - 16 cycles
+     - Urgency horizon
+   * - W
+     - 256 cycles
+     - Rate window
+
+A port is ready when all of the following hold:
+
+- the port is enabled (PORT_CTRL.enable) and its PIR bucket is not negative;
+- one of its queues is eligible under the port's current ``pfc_pause``;
+- no decision of the port is in flight, which is the case from the slot in
+  which the port is picked to the slot in which that decision commits;
+- the descriptors waiting in its priorities that are not paused number fewer
+  than K, and hold fewer than L cells.
+
+The test sees the port's previous decision as done, with its descriptor
+waiting, its charge taken from the port PIR bucket and its queue popped. Because a priority that is not paused holds fewer than K descriptors
+when a decision starts and only that decision can add to it, a commit always
+finds room in its FIFO. A commit that finds its FIFO full is a design error.
+
+The rate r of a port is the number of ``credit_return`` pulses it received in
+the latest complete window of W cycles (windows start at the end of the reset
+sweep). A ready port is urgent when the cells c waiting in its unpaused
+priorities would be sent in fewer than H cycles at that rate, that is when
+c x W / H < r. A port whose credits did not return in the latest window is
+never urgent.
+
+In each slot one ready port is picked. The pick is the next urgent ready port
+in round robin, and when no ready port is urgent, the next ready port in round
+robin. Each group keeps its own pointer, which moves past the port it picks.
+Ports do not share bandwidth, so the port CIR bucket orders nothing. A port
+picked while its CIR bucket is non-negative is charged in its committed state
+(section 7.2).
+
 6.4 Pause
 ---------
 
 Pause masks eligibility at every level, so a paused priority is not scheduled.
-Descriptors already waiting in a port's FIFO when its priority is paused stay
+The port's ``pfc_pause`` vector is sampled in the cycle in which the port is
+picked. The site, service and queue picks of that decision treat a priority as
+paused when it is paused in the sample or in the current vector, so a priority
+released during a decision is never picked by it. A decision whose picked
+queue's priority is paused at its commit pops no frame and charges no bucket
+or deficit, and only the DWRR turns that it passed over advance.
+
+Descriptors already waiting in a port's FIFO when their priority is paused stay
 there until the pause is released, and only the frame already started
-continues.
+continues. They do not count towards the port's K and L while the priority is
+paused.
 
 6.5 Rate
 --------
 
-The scheduler makes one decision a slot (180 M decisions/s) and one port can
-take a decision every four slots (45 M decisions/s), so four ports at 25 Gb/s
-with 64-byte frames fill every slot.
+The scheduler makes one decision a slot (180 M decisions/s). A port's
+decisions start at least four slots (8 cycles) apart, so one port can take
+45 M decisions/s, against 37.2 M frames/s for a 25 Gb/s port of 64-byte
+frames. Four ports at 25 Gb/s with 64-byte frames fill 83% of the slots.
 
 A site whose service vector has gone stale (for example after a topology
 change) can cost a decision, which is counted in VMISS. In a steady
 configuration no decision is lost.
+
+6.6 Service bound
+-----------------
+
+A backlogged service is served within a bound set by the quanta of its site
+and port. The bound B counts the bytes (frame lengths, without OVERHEAD) of
+the other scheduled frames that start on the port between two frames of the
+service, or before its first frame once it is backlogged. Express frames are
+not counted. The symbols are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Symbol
+     - Meaning
+   * - M
+     - Largest frame length queued under the port
+   * - Q(x)
+     - Quantum of node x in bytes, where a quantum of zero acts as one
+   * - v, s, p
+     - The service, its site and its port
+   * - r
+     - floor((M - 1) / Q(v)) + 1, the rounds of its site for which v can be
+       passed over with a deficit at or below zero, plus one
+   * - G
+     - r x sum over the other services u of s of (Q(u) + M - 1)
+   * - T
+     - ceil((G + M) / Q(s))
+   * - B
+     - G + T x sum over the other sites t of p of (Q(t) + M - 1)
+
+A child starts each turn with a deficit of at most its quantum and ends it
+less than one frame below zero, so it sends at most Q + M - 1 bytes a turn.
+Between two frames of v, each other service of s takes at most r turns and
+s sends only their frames, at most G bytes. Site s sends more than
+n x Q(s) - M bytes in n whole turns, so at most T - 1 whole turns of s fall
+between the two frames of v, and every other site of p takes at most T turns
+in that time.
+
+The bound holds while no site or service of the port has a CIR rate, no PIR
+bucket among them is negative, and the priority of the service is not
+paused. A deficit starts at 9,216 after reset, and keeps the previous quantum
+after a quantum write, until the node's next turn ends or the node becomes
+empty. Until then, the deficit it holds takes the place of Q in the sums for
+that node. With 16 sites a port, four services a site and every quantum and M
+at 64 bytes, B is 381 + 7 x 15 x 127 = 13,716 bytes.
 
 7. Shaping
 ==========
@@ -594,7 +772,7 @@ The global window is at 0x0_0000, as listed in the following table.
      - DROP_COUNT[r]
      - RO
      - 0
-     - Frames dropped for reason r (1 to 8), low and high word
+     - Frames dropped for reason r (1 to 10), low and high word
    * - 0x0200 + 32p
      - TX_FRAMES[p]
      - RO
@@ -671,6 +849,11 @@ is lossless class c (0 or 1) of ingress port p, with i = 2p + c.
      - RW
      - 9,216
      - Ingress port maximum frame in bytes (bits 13:0)
+   * - 0x0080 + 4p
+     - EXPRESS_PORT_USED[p]
+     - RO
+     - 0
+     - Express cells E[p] of egress port p (bits 14:0)
    * - 0x0100 + 16i
      - XOFF_THRESH[i]
      - RW
@@ -1002,6 +1185,10 @@ state.
    * - ``pfc_pause`` change and frame start on one port
      - A change applies to every frame start whose first cell read is granted
        three or more cycles after the change, and may apply to earlier ones
+   * - ``pfc_pause`` change and a scheduling decision of its port
+     - The decision masks with the vector sampled when its port was picked,
+       ORed with the current vector. A priority paused by the commit is not
+       popped (section 6.4)
    * - ``credit_return`` and a beat read on one port in one cycle
      - Both are applied
    * - PORT_CTRL enable write and traffic
@@ -1025,7 +1212,8 @@ table.
      - Outcome
    * - Invalid queue ID, disabled queue
      - Frame dropped, DROP_COUNT by reason
-   * - Shared pool, threshold, WRED, express FIFO, express pool
+   * - Shared pool, threshold, WRED, express FIFO, express pool, express
+       port disabled, express share
      - Frame dropped, DROP_COUNT by reason
    * - Headroom exhausted
      - Frame dropped, DROP_COUNT reason 6

@@ -185,6 +185,7 @@ module bqt_top
       .xdesc        (xdesc),
       .xfree        (xfree),
       .release_in   (release_frame),
+      .port_enable  (port_enable),
       .pfc_xoff     (pfc_xoff),
       .in_stat      (in_stat),
       .csr_req      (adm_csr_req),
@@ -289,6 +290,7 @@ module bqt_top
       .desc_pop      (desc_pop),
       .port_enable   (port_enable),
       .pfc_pause     (pause_q),
+      .credit_return (credit_return),
       .csr_req       (sched_csr_req),
       .csr_rsp       (sched_csr_rsp)
   );
