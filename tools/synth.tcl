@@ -159,10 +159,14 @@ report_checks -path_count 1000 -format end  > $out_dir/reports/endpoints.txt
 
 # The constraints bound every path between the two clocks by a maximum
 # delay. A direction with no timed path means that the bound is gone, which
-# fails the run rather than leaving the crossing unchecked.
-set crossings {
-  pclk clk
-  clk  pclk
+# fails the run rather than leaving the crossing unchecked. Only the whole
+# design and the register unit have both clocks.
+set crossings {}
+if {$top in {bqt_top bqt_regs}} {
+  set crossings {
+    pclk clk
+    clk  pclk
+  }
 }
 
 set crossing_worst [dict create]
@@ -326,6 +330,9 @@ puts $summary ""
 foreach {from to} $crossings {
   lassign [dict get $crossing_worst "$from $to"] slack pin
   puts $summary [format "crossing %-4s to %-4s worst_ps %.0f at %s" $from $to $slack $pin]
+}
+if {![llength $crossings]} {
+  puts $summary "No clock crossing in $top."
 }
 puts $summary ""
 puts $summary "Slack is setup at the slow corner with ideal clocks and wires by fan-out."
