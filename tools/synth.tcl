@@ -154,6 +154,35 @@ report_checks -path_count 50                > $out_dir/reports/paths.txt
 report_checks -path_count 1000 -format end  > $out_dir/reports/endpoints.txt
 
 # ============================================================================
+# Clock crossings
+# ============================================================================
+
+# The constraints bound every path between the two clocks by a maximum
+# delay. A direction with no timed path means that the bound is gone, which
+# fails the run rather than leaving the crossing unchecked. Only the whole
+# design and the register unit have both clocks.
+set crossings {}
+if {$top in {bqt_top bqt_regs}} {
+  set crossings {
+    pclk clk
+    clk  pclk
+  }
+}
+
+set crossing_worst [dict create]
+foreach {from to} $crossings {
+  set crossing_file $out_dir/reports/crossing_${from}_${to}.txt
+  report_checks -from [get_clocks $from] -to [get_clocks $to] -path_count 4 > $crossing_file
+  set channel [open $crossing_file]
+  set text [read $channel]
+  close $channel
+  if {![regexp -line {^Endpoint (\S+), slack (-?[0-9.]+)} $text -> pin slack]} {
+    error "synth: no timed path from $from to $to in $crossing_file"
+  }
+  dict set crossing_worst "$from $to" [list $slack $pin]
+}
+
+# ============================================================================
 # Per-unit figures
 # ============================================================================
 
@@ -296,6 +325,14 @@ foreach unit $unit_names {
   puts $summary [format "%-9s %9d %7d %12.1f %12.1f %12.1f %11s %9d" \
       $unit [dict get $cell_count $unit] [dict get $macro_count $unit] \
       $logic $macro [expr {$logic + $macro}] $slack_text [dict get $failing $unit]]
+}
+puts $summary ""
+foreach {from to} $crossings {
+  lassign [dict get $crossing_worst "$from $to"] slack pin
+  puts $summary [format "crossing %-4s to %-4s worst_ps %.0f at %s" $from $to $slack $pin]
+}
+if {![llength $crossings]} {
+  puts $summary "No clock crossing in $top."
 }
 puts $summary ""
 puts $summary "Slack is setup at the slow corner with ideal clocks and wires by fan-out."
