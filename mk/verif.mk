@@ -22,7 +22,8 @@ pass_word    = $(if $(filter top_%,$(1)),PASSED)
 
 MUTANT_TABLE   := dv/mutants/mutants.tsv
 MUTANT_DIR     := $(BUILD)/mutants
-MUTANT_TIMEOUT ?= 600
+# A loaded machine took over 600 s for one baseline run of top_lossless_1
+MUTANT_TIMEOUT ?= 1800
 MUTANT_JOBS    ?= $(shell nproc)
 
 # A mutant runs the test of its last catch row, or else its drawn test, and
