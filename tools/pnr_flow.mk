@@ -62,7 +62,7 @@ bqt-equiv:
 	   echo "clock: [$(BQT_CLOCKS)]"; \
 	   $(if $(BQT_HAS_PCLK),echo "control_rule: off";) \
 	   echo "hints: ['$(abspath $(BQT_NETLIST_DIR))/stages']"; \
-	   echo "budget_wall_s: 1800"; \
+	   echo "budget_wall_s: 3600"; \
 	   echo "report_json: 'report.json'"; \
 	   echo "log_file: 'eqcheck.log'"; \
 	 } > $(BQT_EQUIV_DIR)/job.yaml
