@@ -25,14 +25,22 @@ MUTANT_DIR     := $(BUILD)/mutants
 MUTANT_TIMEOUT ?= 600
 MUTANT_JOBS    ?= $(shell nproc)
 
-MUTANT_ROWS    := $(shell awk -F'\t' '/^m[0-9]/ { print $$1 "=" $$7 }' $(MUTANT_TABLE))
+# A mutant runs the test of its last catch row, or else its drawn test, and
+# then the proof of its proof row if it survives
+MUTANT_ROWS    := $(shell awk -F'\t' '/^m[0-9]/ { order[++count] = $$1; test[$$1] = $$7 } \
+                    /^catch\t/ { test[$$2] = $$3 } \
+                    END { for (i = 1; i <= count; i++) print order[i] "=" test[order[i]] }' $(MUTANT_TABLE))
+$(foreach row,$(shell awk -F'\t' '/^proof\t/ { print $$2 "=" $$3 }' $(MUTANT_TABLE)),$(eval MUTANT_PROOF_$(firstword $(subst =, ,$(row))) := $(lastword $(subst =, ,$(row)))))
 MUTANT_IDS     := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst =, ,$(row))))
 $(foreach row,$(MUTANT_ROWS),$(eval MUTANT_TEST_$(firstword $(subst =, ,$(row))) := $(lastword $(subst =, ,$(row)))))
 MUTANT_TESTS   := $(sort $(foreach id,$(MUTANT_IDS),$(MUTANT_TEST_$(id))))
 MUTANT_RESULTS := $(MUTANT_TESTS:%=$(MUTANT_DIR)/base_%/result) $(MUTANT_IDS:%=$(MUTANT_DIR)/%/result)
 
-# A baseline runs every test in a clean copy, so a test that already fails kills nothing
-mutant_test    = $(if $(filter base_%,$(1)),$(1:base_%=%),$(MUTANT_TEST_$(1)))
+# A folder is a mutant (m05), a mutant against another test (m05@top_stats_1)
+# or a baseline, which runs a test in a clean copy, so a test that already
+# fails kills nothing
+mutant_id      = $(if $(filter base_%,$(1)),,$(firstword $(subst @, ,$(1))))
+mutant_test    = $(if $(filter base_%,$(1)),$(1:base_%=%),$(if $(findstring @,$(1)),$(lastword $(subst @, ,$(1))),$(MUTANT_TEST_$(1))))
 
 mutants:
 	@rm -f $(MUTANT_RESULTS)
@@ -40,13 +48,13 @@ mutants:
 	@$(PYTHON) dv/mutants/summary.py --table $(MUTANT_TABLE) --dir $(MUTANT_DIR)
 
 # The test ends at its tenth error, which only shortens a failing run. A
-# survivor with a proof in dv/mutants/equiv/ is then checked with eqy.
+# survivor with a proof row is then checked by its proof.
 $(MUTANT_DIR)/%/result:
-	@$(PYTHON) dv/mutants/plant.py --table $(MUTANT_TABLE) --dir $(@D) $(if $(filter base_%,$*),,--id $*) > /dev/null; \
-	 dv/mutants/run.sh $(@D) $(MUTANT_TIMEOUT) '$(call pass_word,$(call mutant_test,$*))' \
+	@$(PYTHON) dv/mutants/plant.py --table $(MUTANT_TABLE) --dir $(@D) $(if $(call mutant_id,$*),--id $(call mutant_id,$*)); \
+	 dv/mutants/run.sh $(@D) $(MUTANT_TIMEOUT) '$(call pass_word,$(call mutant_test,$*))' '$(SIM_FAIL_LINE)' \
 	   '$(call test_command,$(call mutant_test,$*),$(SIM_NO_RUN))' \
 	   '$(call test_command,$(call mutant_test,$*),$(SIM_FAIL_FAST))' \
-	   '$(wildcard $(CURDIR)/dv/mutants/equiv/$*.eqy)'; \
+	   '$(if $(MUTANT_PROOF_$(call mutant_id,$*)),$(CURDIR)/$(MUTANT_PROOF_$(call mutant_id,$*)))'; \
 	 echo "$* $(call mutant_test,$*): $$(cat $@)"
 
 # ============================================================================
@@ -152,28 +160,42 @@ FORMAL_DIR     := $(BUILD)/verif/formal
 FORMAL_FILES   := $(wildcard formal/*/*.sby)
 FORMAL_JOBS    ?= $(shell nproc)
 FORMAL_TIMEOUT ?= 1800
+# The proof tool, the reader and model checkers it calls, and the SMT solver
+FORMAL_TOOLS   := sby yosys yosys-abc yices-smt2
 
-# One result per task, named <sby file>@<task>
+# One result per task, named <sby file>@<task>. A missing proof tool, a task
+# list that cannot be read or a task without a result fails the target.
 formal:
+	@for tool in $(FORMAL_TOOLS); do \
+	   command -v $$tool > /dev/null || { echo "formal: $$tool is not installed"; exit 1; }; \
+	 done
 	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(FORMAL_JOBS) \
-	   $$(for file in $(FORMAL_FILES); do for task in $$(sby --dumptasks $$file); do \
-	        echo $(FORMAL_DIR)/$$(basename $$file .sby)@$$task.result; done; done) || true
+	@tasks=""; \
+	 for file in $(FORMAL_FILES); do \
+	   names=$$(sby --dumptasks $$file) && [ -n "$$names" ] || { echo "formal: no tasks in $$file"; exit 1; }; \
+	   for task in $$names; do tasks="$$tasks $(FORMAL_DIR)/$$(basename $$file .sby)@$$task.result"; done; \
+	 done; \
+	 [ -n "$$tasks" ] || { echo "formal: no proof files"; exit 1; }; \
+	 echo $$tasks | wc -w > $(FORMAL_DIR)/expected; \
+	 $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(FORMAL_JOBS) $$tasks || true
 	@printf '%-24s %-6s %-10s %-8s %s\n' proof mode bound status seconds
 	@cat $(FORMAL_DIR)/*.result
-	@bad=$$(awk '$$4 != "PASS"' $(FORMAL_DIR)/*.result | wc -l); \
-	 echo "formal: $$(cat $(FORMAL_DIR)/*.result | wc -l) tasks, $$bad not passed"; \
-	 test $$bad -eq 0
+	@ran=$$(cat $(FORMAL_DIR)/*.result | wc -l); expected=$$(cat $(FORMAL_DIR)/expected); \
+	 bad=$$(awk '$$4 != "PASS"' $(FORMAL_DIR)/*.result | wc -l); \
+	 echo "formal: $$ran of $$expected tasks ran, $$bad not passed"; \
+	 test $$bad -eq 0 && test $$ran -eq $$expected
 
 # The proofs name their files from their own folder. An undecided, errored or
-# timed-out task fails like a failed one.
+# timed-out task fails like a failed one. Each task gets its own work folder
+# through -d, because with --prefix the tasks of one file share a status
+# database, which a parallel task deletes and rewrites while another is open.
 $(FORMAL_DIR)/%.result:
 	@name=$(word 1,$(subst @, ,$*)); task=$(word 2,$(subst @, ,$*)); \
 	 file=$(wildcard formal/*/$(word 1,$(subst @, ,$*)).sby); \
 	 bound=$$(sby --dumpcfg $$file $$task | awk '$$1 == "mode" { mode = $$2 } $$1 == "depth" { depth = $$2 } \
 	   END { print mode, (mode == "prove" ? "unbounded" : "depth-" (depth == "" ? 20 : depth)) }'); \
 	 start=$$(date +%s); \
-	 (cd $$(dirname $$file) && timeout $(FORMAL_TIMEOUT) sby -f --prefix $(CURDIR)/$(FORMAL_DIR)/$$name \
+	 (cd $$(dirname $$file) && timeout $(FORMAL_TIMEOUT) sby -f -d $(CURDIR)/$(FORMAL_DIR)/$${name}_$$task \
 	   $$(basename $$file) $$task) > $(FORMAL_DIR)/$*.log 2>&1; \
 	 status=$$?; \
 	 verdict=$$(awk '{ print $$1; exit }' $(FORMAL_DIR)/$${name}_$$task/status 2>/dev/null); \
