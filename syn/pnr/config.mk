@@ -52,11 +52,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export GDS_ALLOW_EMPTY = fake.*
 
-# The fast-corner library lacks the A to Y arcs of three exclusive-or cells,
+# The fast-corner library lacks the A to Y arcs of the exclusive-or cells,
 # so a path through them would go untimed at that corner. They are added to
 # the platform's list, which is set after this file and so is overridden.
 override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* \
-    XOR2x1_ASAP7_75t_R XOR2x2_ASAP7_75t_R XNOR2x2_ASAP7_75t_R
+    XOR2x1_ASAP7_75t_R XOR2x2_ASAP7_75t_R XNOR2x1_ASAP7_75t_R XNOR2x2_ASAP7_75t_R
 
 # ============================================================================
 # Floorplan and placement
