@@ -1,3 +1,4 @@
++incdir+.
 +incdir+../tests
 bqt_tb_pkg.sv
 bqt_tb_axis_check.sv

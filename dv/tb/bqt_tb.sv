@@ -874,6 +874,7 @@ module bqt_tb;
   `include "bqt_test_pause.svh"
   `include "bqt_test_reset_domains.svh"
   `include "bqt_test_topology.svh"
+  `include "bqt_tb_cover.svh"
 
   initial begin
     string path;
