@@ -246,6 +246,41 @@ module bqt_adm_pools
   assert property (@(posedge clk) disable iff (!rst_n)
         reserve_valid |-> reserved_q[reserve_port] < RES_W'(CFG.express_depth))
   else $error("express reservation beyond the FIFO depth");
+
+  // Coverage of pool and pair states
+  logic [CFG.ports-1:0] express_entries_full;
+
+  always_comb begin
+    for (int p = 0; p < CFG.ports; p++) begin
+      express_entries_full[p] = reserved_q[p] == RES_W'(CFG.express_depth);
+    end
+  end
+
+  bqt_adm_cov_headroom_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) headroom_q == '0 && headroom_add != '0);
+
+  bqt_adm_cov_headroom_emptied :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      headroom_q != '0 && wide_t'(headroom_q) + headroom_add == headroom_sub);
+
+  bqt_adm_cov_headroom_beside_shared :
+  cover property (@(posedge clk) disable iff (!rst_n) headroom_q != '0 && shared_add != '0);
+
+  bqt_adm_cov_express_emptied :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      express_q != '0 && wide_t'(express_q) + express_add == express_sub);
+
+  bqt_adm_cov_express_entries_full :
+  cover property (@(posedge clk) disable iff (!rst_n) express_entries_full != '0);
+
+  bqt_adm_cov_pair_xoff_set :
+  cover property (@(posedge clk) disable iff (!rst_n) (pair_xoff & ~$past(pair_xoff)) != '0);
+
+  bqt_adm_cov_pair_xoff_cleared :
+  cover property (@(posedge clk) disable iff (!rst_n) (~pair_xoff & $past(pair_xoff)) != '0);
+
+  bqt_adm_cov_charge_and_release :
+  cover property (@(posedge clk) disable iff (!rst_n) charge_valid && release_valid);
 `endif
 
 endmodule

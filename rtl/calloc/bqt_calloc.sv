@@ -499,6 +499,19 @@ module bqt_calloc
   bqt_calloc_init_bound :
   assert property (@(posedge clk) disable iff (!rst_n) !(filling_q && (cycles_q > BANK_CELLS)))
   else $error("free lists not filled after %0d cycles", BANK_CELLS);
+
+  // Coverage
+  logic offer_diverted;
+
+  assign offer_diverted = taken && read_known && offer_valid_q[BANKS] &&
+      offer_bank_q[BANKS][BANK_BITS'(read_bank.bank)];
+
+  bqt_calloc_cov_write_diverted :
+  cover property (@(posedge clk) disable iff (!rst_n) offer_diverted);
+
+  bqt_calloc_cov_no_offer_read_bank :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !filling_q && read_known && !alloc_rsp.valid && avail_q != '0);
 `endif
 
 endmodule

@@ -174,6 +174,10 @@ module bqt_cbuf
       CFG
   )))
   else $error("cell read %0d beyond the buffer", rd_req.cell_id);
+
+  // Coverage
+  bqt_cbuf_cov_write_beside_read :
+  cover property (@(posedge clk) disable iff (!rst_n) write_valid_q && read_valid_q);
 `endif
 
 endmodule

@@ -502,6 +502,31 @@ module bqt_deq_read
   assert property (@(posedge clk) disable iff (!rst_n)
       s2.valid && s2.start |-> (head_attr.cells == CELLS_W'(1)) == s2.last)
   else $error("one-cell flag disagrees with the descriptor cell count");
+
+  // Coverage of the frame start, with the readiness that built the offer
+  logic [PORTS-1:0] past_sched_ready;
+  logic [PORTS-1:0] past_express_ready;
+
+  always_ff @(posedge clk) begin
+    past_sched_ready   <= sched_ready;
+    past_express_ready <= express_ready;
+  end
+
+  bqt_deq_cov_express_over_scheduled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && pick.start && pick.express && past_sched_ready[pick.port]);
+
+  bqt_deq_cov_express_alone :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && pick.start && pick.express && !past_sched_ready[pick.port]);
+
+  bqt_deq_cov_scheduled_beside_capped_express :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && pick.start && !pick.express && past_express_ready[pick.port]);
+
+  bqt_deq_cov_last_held_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      last_blocked && (offer_valid & offer_last & {PORTS{space_ok}}) != '0);
 `endif
 
 endmodule

@@ -342,6 +342,40 @@ module bqt_sched_commit
       service_deficit
   ))
   else $error("service kept its turn without credit");
+
+  // Coverage of DWRR turn ends, by level and cause
+  bqt_sched_cov_queue_turn_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n) c2_dec.valid && c2_dec.queue_skip);
+
+  bqt_sched_cov_queue_turn_spent :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      c2_dec.valid && c2_dec.queue_charge && !deficit_positive(c2_dec.queue_deficit));
+
+  bqt_sched_cov_queue_turn_emptied :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      c2_dec.valid && c2_dec.queue_charge && c2_dec.queue_empty);
+
+  bqt_sched_cov_service_turn_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n) c2_dec.valid && c2_dec.service_skip);
+
+  bqt_sched_cov_service_turn_spent :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      c2_dec.valid && c2_dec.service_charge && !deficit_positive(c2_dec.service_deficit));
+
+  bqt_sched_cov_service_turn_emptied :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      c2_dec.valid && c2_dec.commit && c2_dec.service_empty && !c2_dec.service_committed);
+
+  bqt_sched_cov_site_turn_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n) c2_dec.valid && c2_dec.site_skip);
+
+  bqt_sched_cov_site_turn_spent :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      c2_dec.valid && c2_dec.site_charge && !deficit_positive(c2_dec.site_deficit));
+
+  bqt_sched_cov_site_turn_emptied :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      c2_dec.valid && c2_dec.commit && c2_dec.site_empty && !c2_dec.site_committed);
 `endif
 
 endmodule
