@@ -50,6 +50,7 @@ TOP_lossless_1    := lossless 1 +LOSSLESS_CYCLES=25000
 TOP_pause_1       := pause 1 +PAUSE_CYCLES=8000
 TOP_reset_domains_1 := reset_domains 1
 TOP_topology_1    := topology 1 +TOPOLOGY_CYCLES=6000
+TOP_line_rate_3   := line_rate 2 +LR_SIZES=64 +LR_MIXES=quad +LR_WINDOW=50000 +LR_SETTLE=10000
 
 # Full-length runs outside CI: name, test, seed and plusargs
 LONG_line_rate    := line_rate 1
@@ -59,7 +60,7 @@ LONG_pause        := pause 1
 LONG_topology     := topology 1
 
 # Tests that fail today and are listed in the known issues
-KNOWN_FAIL        := top_line_rate_2 top_shaping_1
+KNOWN_FAIL        := top_line_rate_2 top_shaping_1 top_line_rate_3
 
 UNIT_NAMES := $(patsubst UNIT_%,%,$(filter UNIT_%,$(.VARIABLES)))
 LONG_NAMES := $(patsubst LONG_%,%,$(filter LONG_%,$(.VARIABLES)))
