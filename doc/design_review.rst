@@ -9,9 +9,11 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and recomputed its budgets. A
 second reading of the plan against the requirements added the cases of
 section 1.2, and a reading of the RTL against the specification added those
-of section 1.3. Each finding below names its fix and the test or run that
-covers it. A test marked "planned" is in the test plan but has not run yet.
-Test names are those of ``make test``.
+of section 1.3. The change of the scheduler's port readiness was reviewed in
+the same way by a reviewer who had no part in it, which added the cases of
+section 1.4. Each finding below names its fix and the test or run that covers
+it. A test marked "planned" is in the test plan but has not run yet. Test
+names are those of ``make test``.
 
 1.1 First review
 ----------------
@@ -34,7 +36,8 @@ The findings of the first review are listed in the following table.
      - High
      - The loop closes in 8 cycles and the pop's new head length is forwarded
        to the queue stage.
-     - Planned: line-rate test, four 25 Gb/s ports at 64 and 65 bytes
+     - ``top_line_rate_1`` (four 25 Gb/s ports at 64 bytes) and the
+       ``line_rate`` run of ``make long`` (64 and 65 bytes)
    * - 2
      - The commit recomputed a site's work bits before the popped queue's
        non-empty bit fell, so a site whose only frame was popped stayed
@@ -43,21 +46,24 @@ The findings of the first review are listed in the following table.
      - The queue stage knows whether the queue holds more than one frame and
        the commit writes the post-pop state. A V-stage miss recomputes the
        site.
-     - Planned: single-frame committed site beside a backlogged excess site
+     - ``top_topology_1`` (committed site of single frames beside a
+       backlogged excess site)
    * - 3
      - A backlogged service moved to another site with full buckets never set
        its new parent's bits, so its frames never left.
      - High
      - A sweep over conforming services with work sets their parents' bits on
        the level. A V-stage miss recomputes the site.
-     - Planned: service moved between sites and ports under traffic
+     - ``top_topology_1`` (services moved between sites and between ports
+       under traffic, every frame leaving once)
    * - 4
      - Headroom admitted only while a 144-cell guard was free, and was sized in
        wire bytes although 65-byte frames take two cells per 85 wire bytes.
      - High
      - Headroom admits while the pair's count is below R, each pair takes
        R + G from the buffer, and R is given in cells with the XOFF latency.
-     - Planned: incast at 25, 10 and 1 Gb/s with a 4 us upstream response
+     - ``top_lossless_1`` (incast at 25, 10 and 1 Gb/s with a 4 us upstream
+       response)
    * - 5
      - An enqueue and a pop of one queue overlapping across adjacent slots
        sent a frame twice or lost one.
@@ -71,8 +77,8 @@ The findings of the first review are listed in the following table.
        overlapping times lost one update, so a 5 Gb/s service ran 8% slow.
      - High
      - A charge in flight is merged into the refresh of its word or bypassed.
-     - ``unit_shp`` (same-word refresh and charge at all 64 offsets).
-       Planned: shaping accuracy at the top level
+     - ``unit_shp`` (same-word refresh and charge at all 64 offsets) and
+       ``top_shaping_1`` (known failure on its DWRR shares)
    * - 7
      - Two one-beat express frames one slot apart both saw the last free
        express entry, and pools could overshoot while cells waited in the skid
@@ -94,14 +100,16 @@ The findings of the first review are listed in the following table.
      - High
      - The EOP charge writes the value read at the decision plus forwarded
        releases, and the averages have their own RAM.
-     - Planned: 64-byte line-rate test with one SOP per slot
+     - ``top_line_rate_1`` (148.81 Mpps at 64 bytes with no drop). The test
+       does not check ``s_axis_tready`` slot by slot
    * - 10
      - With a 256-cycle service refresh a 10 Gb/s service could miss a
        100 us window by about 2.4 KB.
      - Medium
      - Services are refreshed every 64 cycles and sites every 32. The residual
        bound is stated.
-     - Planned: shaping accuracy over every 100 us window
+     - ``top_shaping_1`` and the ``shaping`` run of ``make long`` (every
+       100 us window of every shaped node)
    * - 11
      - The attribute table was 12 bits wide for 24 bits of fields, so the
        recorded pool was cut.
@@ -151,14 +159,15 @@ The cases of the second reading are listed in the following table.
        excess, so a node with CIR got no share of the excess.
      - High
      - A deficit is charged only when its node was picked in excess state.
-     - Planned: two sites, one with CIR, excess split checked
+     - ``top_shaping_1`` (a CIR site beside a plain one on port 2, excess
+       split against the fluid computation)
    * - 16
      - Express frames were never charged to the port shaper, so a shaped port
        carried its PIR plus the express cap.
      - Medium
      - An express frame's length plus overhead is charged to the port PIR
        bucket at frame start.
-     - Planned: shaped port with express load
+     - ``top_shaping_1`` (shaped port 0 with 1 Gb/s of express frames)
    * - 17
      - The credit count after a core reset in mid-traffic was unspecified, so
        the block and the MAC could disagree.
@@ -215,3 +224,65 @@ the following table.
      - Low
      - The specification now states both.
      - ``top_cut_rule_1``, ``top_express_full_1``
+
+1.4 Second review of port readiness
+-----------------------------------
+
+The scheduler was changed so that a port is ready only while it is short of
+scheduled frames in its unpaused priorities, eligibility is masked by pause
+alone, and urgent ports win the decision slot. The cases found in the review
+of that change are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 23
+     - Priority 3 is paused with its descriptor FIFO full and the port has no
+       credit. The port is ready and is picked, and the later stages see only
+       priority-0 work. The pause is released before stage Q, the strict
+       queue of priority 3 wins and the commit pushes into the full FIFO. The
+       frame is popped and never sent, and its cells and pair counts are
+       never released.
+     - High
+     - The pause vector is sampled at stage P and travels with the decision.
+       Stages S, V and Q mask with that sample.
+     - Planned: pause toggled on a full priority between P and Q at every
+       offset with the port out of credit, and the assertion that a commit
+       never finds its FIFO full
+   * - 24
+     - With an 8-cycle loop a port's next P falls in the slot of its previous
+       commit. Waiting for the commit makes the loop 10 cycles (36.0 Mpps
+       against 37.2 Mpps for a 25 Gb/s port at 64 bytes). Not waiting lets P
+       read counts, work bits and the PIR bucket before the commit updates
+       them, so two commits can fill a FIFO past its depth.
+     - Medium
+     - The readiness test at P counts the committing decision as done, by a
+       bypass from the commit of its descriptor, PIR charge and post-pop work
+       bits.
+     - ``top_line_rate_1`` measures the rate. Planned: the FIFO-full
+       assertion on in the same run
+   * - 25
+     - A queue waits in a paused FIFO of priority 3. Software maps its index
+       to priority 0, and its next frame is committed to the priority-0 FIFO
+       and leaves first, so queue order breaks.
+     - Medium
+     - None in the design. The specification requires software to change
+       PRIO_MAP only for queues without waiting frames and states the
+       reorder otherwise (case 21).
+     - None
+   * - 26
+     - Express frames for a disabled port are admitted and never leave. Seven
+       disabled ports with 16 two-cell sync frames each hold 224 cells of the
+       express pool, so sync frames for enabled ports are dropped.
+     - Medium
+     - Admission drops express frames for a disabled port, and each port
+       holds at most its own share of the express pool.
+     - Planned: sync traffic to disabled ports beside sync traffic on enabled
+       ports, and a port disabled with sync frames waiting, with no sync drop
+       on the enabled ports
