@@ -172,9 +172,11 @@ cover property (@(posedge clk) disable iff (!rst_n) (pfc_xoff & ~$past(pfc_xoff)
 bqt_tb_cov_xoff_fall :
 cover property (@(posedge clk) disable iff (!rst_n) (~pfc_xoff & $past(pfc_xoff)) != '0);
 
-// Ingress honours XOFF only after its response delay
-bqt_tb_cov_xoff_with_ingress :
-cover property (@(posedge clk) disable iff (!rst_n) honour_xoff && pfc_xoff != '0 && s_axis_tvalid && s_axis_tready);
+// A frame of a pair in XOFF still arrives within the upstream response time
+bqt_tb_cov_xoff_frame_arrives :
+cover property (@(posedge clk) disable iff (!rst_n)
+    s_axis_tvalid && s_axis_tready === 1'b1 && !cover_ingress_open &&
+    pfc_xoff[s_axis_tuser[COVER_QID_W+:bqt_pkg::PORT_W]][s_axis_tuser[COVER_QID_W+bqt_pkg::PORT_W+:bqt_pkg::PRIO_W]]);
 
 // ==========================================================================
 // Shaper conformance

@@ -1,0 +1,377 @@
+=====================
+Bequia-TM Test Plan
+=====================
+
+1. Environment
+==============
+
+Every top-level test runs the full-size block in one self-checking testbench.
+Scapy-built frames enter through an ingress driver with upstream port models,
+and MAC transmit FIFO models return credits at each port's rate. A C reference
+model, written from the specification and reached over DPI, predicts every
+frame's egress bytes and order within its queue, every admission decision from
+the occupancy at decision time, the ``pfc_xoff`` levels, the statistics and the
+long-run shares. The testbench also checks the AXI4-Stream rules at both
+streams, the credit limit at every MAC FIFO and, after each test drains, that
+every pool is at zero with 16,384 free cells. The design's own concurrent
+assertions run in every test.
+
+The hardest units also have a testbench of their own, and the allocator and the
+queue manager's lists are proved at small sizes. The following table gives the
+make targets that run them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Make target
+     - Content
+   * - ``test``
+     - Unit tests (``unit_*``) and top-level tests (``top_*``) in the
+       simulator, from a random start state of the design
+   * - ``long``
+     - Full-length line-rate, shaping, lossless, pause and topology runs
+   * - ``formal``
+     - Proofs of the allocator and the queue lists
+   * - ``mutants``
+     - Planted one-line faults, each run against its named test
+   * - ``coverage``
+     - Every unit and top-level test of ``make test`` under Verilator, with
+       line, branch and cover-point counts
+
+A test named ``top_<name>_<n>`` runs testbench test ``<name>`` with seed *n*.
+
+2. Features and tests
+=====================
+
+2.1 Use cases
+-------------
+
+The use cases of the requirements are exercised as given in the following
+table. Section 3 lists the cover points by name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Use case
+     - Tests
+     - Cover points
+   * - 1. Line rate with all 16 ports backlogged and 1,024 services active,
+       every port within 0.5%, 148.8 Mpps at 64 bytes
+     - ``top_line_rate_1`` (four 25 Gb/s ports, 64 bytes),
+       ``top_line_rate_2`` (16 ports, 65 bytes), ``top_line_rate_3`` (four
+       25 Gb/s ports, 64 bytes, second seed), ``long`` (64, 65, 1,518 and
+       mixed sizes on both port mixes, 200,000 cycles)
+     - DWRR turn ends, bank conflicts, shaper conformance
+   * - 2. Sync that never waits: SOP to SOP within 120 cycles plus the frame
+       in progress, timestamp unchanged, order kept
+     - ``top_express_1``, ``top_sync_jumbo_1``, ``top_sync_credit_1``,
+       ``top_express_cap_1``
+     - Express against scheduled at frame start, express cap changes
+   * - 3. No lossless drop with a 4 us upstream response while lossy classes
+       overflow
+     - ``top_lossless_1``, ``top_admission_1``, ``top_stats_1``
+     - Admission outcomes, pool and headroom states, XOFF transitions
+   * - 4. Shaped nodes within 1% or one frame over every 100 us window, DWRR
+       shares within 2% of the fluid computation
+     - ``top_shaping_1``, ``unit_shp``, ``long``
+     - Shaper conformance changes, DWRR turn ends
+
+2.2 Invariants
+--------------
+
+The invariants of the requirements are checked as given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Invariant
+     - Check
+     - Tests
+   * - Free plus used cells equal 16,384, no cell allocated twice
+     - Allocator assertions on every cycle (conservation, ownership bitmap),
+       FREE_CELLS and pool registers after every drain, the allocator proof
+     - Every test, ``formal``
+   * - Every admitted frame leaves exactly once, in queue order
+     - The model matches each egress frame to its queue and position and
+       reports any frame left over after the drain. The queue manager's unit
+       testbench and list proofs check enqueue and pop at every offset
+     - Every top-level test, ``unit_qm``, ``unit_qm_full``, ``formal``
+   * - No lossless drop while headroom remains
+     - The model counts lossless drops, DROP_COUNT[6] is read, and the
+       headroom high-water is compared with R
+     - ``top_lossless_1``, ``top_admission_1``
+
+2.3 Corner cases
+----------------
+
+The corner cases of the requirements are exercised as given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Corner case
+     - Tests
+     - Cover points
+   * - A full buffer with lossless headroom in use during a lossy burst
+     - ``top_lossless_1`` (full-buffer phase)
+     - ``bqt_tb_cov_lossy_drop_in_headroom``,
+       ``bqt_adm_cov_headroom_beside_shared``
+   * - A shaper rate rewritten while its node is backlogged
+     - ``top_shaping_1`` (second interval), ``top_topology_1``
+     - Shaper conformance changes
+   * - A sync frame arriving mid-jumbo on a 10 Gb/s port
+     - ``top_sync_jumbo_1``
+     - ``bqt_deq_cov_express_over_scheduled``
+   * - Alternating 64- and 65-byte frames
+     - None yet (section 5)
+     - None
+   * - PFC pause on a port with every queue under it backlogged
+     - ``top_pause_1``, ``top_pause_queued_1``
+     - Pause transitions
+
+2.4 Resets
+----------
+
+Each reset is applied alone, under traffic, with an access in the first cycle
+after it ends, as given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 35 30
+
+   * - Case
+     - Tests
+     - Cover points
+   * - Power-on from a random start state, sweep, STATUS.ready
+     - Every top-level test
+     - None
+   * - Core reset alone in mid-traffic, APB access in flight, first access
+       after it
+     - ``top_resets_1``, ``top_reset_domains_1``
+     - ``bqt_tb_cov_core_reset_ingress_frame``,
+       ``bqt_tb_cov_core_reset_egress_frame``,
+       ``bqt_tb_cov_core_reset_apb_access``
+   * - APB reset alone in mid-traffic, access cut off, first access after it
+     - ``top_resets_1``, ``top_reset_domains_1``
+     - ``bqt_tb_cov_apb_reset_apb_access``,
+       ``bqt_tb_cov_apb_reset_egress_frame``
+   * - Ports disabled after reset, credits loaded at enable
+     - ``top_resets_1``, ``top_credits_1``, ``top_reset_domains_1``
+     - None
+
+2.5 Errors
+----------
+
+The errors of the specification are provoked as given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Error
+     - Tests
+     - Cover points
+   * - Invalid queue ID, disabled queue
+     - ``top_errors_1``, ``top_stats_1``
+     - Admission outcomes
+   * - Shared pool, threshold, WRED, headroom, express FIFO and express pool
+       drops
+     - ``top_admission_1``, ``top_stats_1``, ``top_express_full_1``,
+       ``top_random_1``
+     - Admission outcomes, admission outcomes per color
+   * - Oversize frames, bad ``tkeep``, null last beat, one-beat null frame
+     - ``top_errors_1``, ``top_cut_rule_1``
+     - None
+   * - Credit return beyond the limit
+     - ``top_credits_1``
+     - None
+   * - Unmapped and read-only addresses, core access during reset or sweep
+     - ``top_errors_1``, ``top_reset_domains_1``
+     - None
+   * - Inconsistent site or service ranges during a move
+     - ``top_topology_1``
+     - DWRR turn ends
+
+2.6 Further features
+--------------------
+
+The features below are exercised by the tests given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Feature
+     - Tests
+   * - Pause applied again at frame start to descriptors already waiting
+     - ``top_pause_queued_1``
+   * - Releases at most one a slot, under a burst of 16 ports
+     - ``top_release_burst_1``
+   * - Frame start only at the grant of its first cell read
+     - ``top_sync_credit_1``
+   * - Express entries and pool under back-to-back one-beat frames
+     - ``top_express_full_1``
+   * - Statistics read while counting, low then high word
+     - ``top_stats_1``
+   * - A port disabled in the middle of a frame
+     - ``top_disable_1``
+   * - No decision lost beside a shaped service (VMISS)
+     - ``top_vmiss_1``
+   * - Services and sites moved between parents and ports under traffic
+     - ``top_topology_1``
+   * - Random traffic on 16 ports with egress backpressure and tuser noise
+     - ``top_random_1``, ``top_random_2``, ``top_smoke_1``, ``top_smoke_2``
+   * - Allocator bank choice against the read bank, at full and small sizes
+     - ``unit_calloc``, ``unit_calloc_small``
+   * - RAM wrappers against a reference array
+     - ``unit_ram``
+   * - Same-word refresh and charge of a shaper bucket at all 64 offsets
+     - ``unit_shp``
+
+3. Cover points
+===============
+
+3.1 Points
+----------
+
+Cover points are cover properties and covergroup bins. They live in the
+testbench (``dv/tb/bqt_tb_cover.svh``) and in the assertion sections at the
+end of RTL modules. Every cover property is a single-cycle expression over
+sampled values, because Verilator counts no hit of a property that spans
+cycles. The points are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Group
+     - Points
+     - Event
+   * - Admission outcomes
+     - ``bqt_cov_admission`` bins ``admitted``, ``admitted_express`` and one
+       per drop reason 1 to 8
+     - One sample per admission decision
+   * - Admission outcomes per color
+     - ``bqt_cov_admission_color``, cross of the four colors with admitted
+       and WRED drop
+     - Decisions for regular queues that are admitted or dropped by WRED
+   * - Enqueue pool
+     - ``bqt_cov_enqueue_pool`` bins ``shared`` and ``headroom``
+     - One sample per accepted enqueue
+   * - Pool and headroom states
+     - ``bqt_adm_cov_headroom_taken``, ``_headroom_emptied``,
+       ``_headroom_beside_shared``, ``_express_emptied``,
+       ``_express_entries_full``, ``_charge_and_release``,
+       ``bqt_tb_cov_lossy_drop_in_headroom``
+     - The headroom pool leaving and reaching zero, shared charges while
+       headroom is in use, a port holding all 16 express entries, a charge
+       and a release in one cycle, a shared-pool drop while the model's
+       headroom pool is in use
+   * - XOFF transitions
+     - ``bqt_adm_cov_pair_xoff_set``, ``_pair_xoff_cleared``,
+       ``bqt_tb_cov_xoff_rise``, ``_xoff_fall``, ``_xoff_frame_arrives``
+     - A pair's XOFF state and the ``pfc_xoff`` output changing, and a frame
+       of a pair in XOFF arriving within the upstream response time
+   * - Pause transitions
+     - ``bqt_tb_cov_pause_rise_mid_frame``, ``_pause_rise_between_frames``,
+       ``_pause_fall``, ``_pause_short``
+     - Pause raised on a port with and without a frame on its egress, pause
+       released, and released within eight cycles of its rise
+   * - Express against scheduled at frame start
+     - ``bqt_deq_cov_express_over_scheduled``, ``_express_alone``,
+       ``_scheduled_beside_capped_express``, ``_last_held_back``
+     - An express frame starting while a scheduled frame was ready, or with
+       none ready, a scheduled frame starting while an express frame waited
+       for its cap, and a last-cell read held back one cycle
+   * - DWRR turn ends
+     - ``bqt_sched_cov_<level>_turn_<cause>`` for the queue, service and site
+       levels and the causes ``skipped``, ``spent`` and ``emptied``
+     - A turn passed over without credit, ended by the deficit reaching zero
+       or below, or ended by the child becoming empty in its excess state
+   * - Shaper conformance changes
+     - ``bqt_tb_cov_<node>_<rate>_<edge>`` for the port, site and service
+       CIR and PIR states, and ``bqt_tb_cov_express_cap_rise`` and
+       ``_fall``
+     - Any node's state changing in either direction
+   * - Bank conflicts
+     - ``bqt_calloc_cov_write_diverted``, ``_no_offer_read_bank``,
+       ``bqt_cbuf_cov_write_beside_read``
+     - A write moved off the bank that the allocator would have chosen
+       because that bank is being read, no offer because only the read bank
+       holds cells, and a cell write beside a cell read
+   * - Reset in each domain under traffic
+     - ``bqt_tb_cov_core_reset_ingress_frame``, ``_core_reset_egress_frame``,
+       ``_core_reset_apb_access``, ``bqt_tb_cov_apb_reset_apb_access``,
+       ``_apb_reset_egress_frame``
+     - A core reset asserted with an ingress frame in progress, an egress
+       frame in progress or an APB access open, and an APB reset asserted
+       with an access open or an egress frame in progress
+
+3.2 Measurement
+---------------
+
+``make coverage`` merges the data of every run and prints each cover point
+with its hit count (``build/verif/coverage/cover.txt``). It fails when a point
+is never hit, when a cover property of the sources is missing from the data,
+or when a line of the data cannot be parsed. A point in a module with several
+instances counts the hits of all of them. The simulator runs the same cover
+points in ``make test`` but does not report them.
+
+4. Line and branch coverage
+===========================
+
+``make coverage`` runs every test of ``make test`` under Verilator with the
+same seeds and arguments and measures the lines and branches of ``rtl/``. The
+goal is 90% of each, over the whole design. The target fails on a run that
+fails, unless the test is a known issue, on a missing run, and on a missing
+summary.
+
+Verilator draws its random numbers from another generator than the simulator,
+so a test under Verilator sees other frame choices and orders than the same
+test and seed in ``make test``. A test whose verdict depends on that stream
+is a known issue. The assertion sections of the RTL are compiled and measured
+with the rest of ``rtl/``. The following table lists the exclusions from the
+measured code.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Exclusion
+     - Reason
+   * - Functions returning ``int``, ``integer`` or ``longint`` in ``rtl/``
+     - They are constant functions, run at elaboration to size the design and
+       pick RAM macros. Verilator still gives them coverage points for every
+       parameter set, and none can be hit at run time
+
+5. Gaps
+=======
+
+The following cases of the requirements and the design review have no test
+that runs today.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Status
+   * - Alternating 64- and 65-byte frames on every port at line rate
+     - No test. Planned with the scheduler's port arbitration
+   * - Pause toggled on a full priority between P and Q at every offset, with
+       the port out of credit, and the assertion that a commit never finds
+       its descriptor FIFO full
+     - Planned with the scheduler's port readiness
+   * - Sync traffic to disabled ports beside sync traffic on enabled ports
+     - Planned with the express admission of disabled ports
+   * - Configuration writes racing admission decisions
+     - Not checked. Tests keep ingress idle around such writes, because the
+       model applies a write when its APB access ends
+   * - Gate-level simulation from unknown state
+     - Not run
