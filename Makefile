@@ -51,6 +51,7 @@ TOP_pause_1       := pause 1 +PAUSE_CYCLES=8000
 TOP_reset_domains_1 := reset_domains 1
 TOP_topology_1    := topology 1 +TOPOLOGY_CYCLES=6000
 TOP_line_rate_3   := line_rate 2 +LR_SIZES=64 +LR_MIXES=quad +LR_WINDOW=50000 +LR_SETTLE=10000
+TOP_dwrr_overdraft_1 := dwrr_overdraft 1
 
 # Full-length runs outside CI: name, test, seed and plusargs
 LONG_line_rate    := line_rate 1

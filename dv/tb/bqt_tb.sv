@@ -874,6 +874,7 @@ module bqt_tb;
   `include "bqt_test_pause.svh"
   `include "bqt_test_reset_domains.svh"
   `include "bqt_test_topology.svh"
+  `include "bqt_test_dwrr_overdraft.svh"
   `include "bqt_tb_cover.svh"
 
   initial begin
@@ -921,6 +922,7 @@ module bqt_tb;
       "pause":          test_pause();
       "reset_domains":  test_reset_domains();
       "topology":       test_topology();
+      "dwrr_overdraft": test_dwrr_overdraft();
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
