@@ -70,12 +70,15 @@ COV_POINT_FILES := $(wildcard dv/tb/*.svh rtl/*/*.sv)
 # The scheduler starves one site of a port in this test's window on some
 # random streams, and Verilator's stream at seed 1 is one of them
 COV_KNOWN_FAIL := top_line_rate_1
+# The longest runs go first, so that the short ones fill the other jobs
+COV_FIRST     := top_reset_domains_1 top_pause_queued_1 top_shaping_1 top_lossless_1 top_topology_1 top_vmiss_1
 # The test lists may follow this file in the Makefile, so these expand late
-COV_RESULTS    = $(TOP_NAMES:%=$(COV_DIR)/top_%.dat) $(UNIT_NAMES:%=$(COV_DIR)/unit_%.dat)
-COV_BINARIES   = $(COV_TOP_BIN) $(UNIT_NAMES:%=$(COV_DIR)/unit_%/Vtb)
+COV_ALL        = $(TOP_NAMES:%=top_%) $(UNIT_NAMES:%=unit_%)
+COV_RESULTS    = $(foreach name,$(filter $(COV_ALL),$(COV_FIRST)) $(filter-out $(COV_FIRST),$(COV_ALL)),$(COV_DIR)/$(name).dat)
 
+# Runs start as soon as their binary is built. A binary that fails to build
+# leaves its runs without a result, which the report counts as a failure.
 coverage:
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(COV_JOBS) $(COV_BINARIES)
 	@rm -f $(COV_RESULTS) $(COV_DIR)/*.result
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(COV_JOBS) $(COV_RESULTS) || true
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-report
