@@ -75,7 +75,7 @@ table. Section 3 lists the cover points by name.
      - Admission outcomes, pool and headroom states, XOFF transitions
    * - 4. Shaped nodes within 1% or one frame over every 100 us window, DWRR
        shares within 2% of the fluid computation
-     - ``top_shaping_1``, ``unit_shp``, ``long``
+     - ``top_shaping_1``, ``top_dwrr_overdraft_1``, ``unit_shp``, ``long``
      - Shaper conformance changes, DWRR turn ends
 
 2.2 Invariants
@@ -225,6 +225,10 @@ The features below are exercised by the tests given in the following table.
      - ``top_vmiss_1``
    * - Services and sites moved between parents and ports under traffic
      - ``top_topology_1``
+   * - DWRR quanta below the frame length at the site, service and queue
+       levels, shares against the fluid computation scaled to the port's
+       measured rate
+     - ``top_dwrr_overdraft_1``
    * - Random traffic on 16 ports with egress backpressure and tuser noise
      - ``top_random_1``, ``top_random_2``, ``top_smoke_1``, ``top_smoke_2``
    * - Allocator bank choice against the read bank, at full and small sizes
@@ -335,7 +339,12 @@ summary.
 Verilator draws its random numbers from another generator than the simulator,
 so a test under Verilator sees other frame choices and orders than the same
 test and seed in ``make test``. A test whose verdict depends on that stream
-is a known issue. The assertion sections of the RTL are compiled and measured
+is a known issue. The known failures of ``make test`` are also known failures
+here, and ``top_line_rate_1`` is one under Verilator only. The scheduler
+leaves the first site of one port unserved for the whole window on four of
+the five random streams that were tried (seeds 1 and 2 under Verilator, seeds
+2 and 4 in the simulator), and only the simulator's seed 1 escapes it.
+``top_line_rate_3`` runs the same test on seed 2, where both simulators fail. The assertion sections of the RTL are compiled and measured
 with the rest of ``rtl/``. The following table lists the exclusions from the
 measured code.
 
