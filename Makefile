@@ -11,6 +11,8 @@ PYTHON     ?= python3
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/gate.mk
 include mk/verif.mk
 
 .DEFAULT_GOAL := all
@@ -50,6 +52,8 @@ TOP_lossless_1    := lossless 1 +LOSSLESS_CYCLES=25000
 TOP_pause_1       := pause 1 +PAUSE_CYCLES=8000
 TOP_reset_domains_1 := reset_domains 1
 TOP_topology_1    := topology 1 +TOPOLOGY_CYCLES=6000
+TOP_table_edges_1 := table_edges 1
+TOP_sched_work_1  := sched_work 1
 TOP_line_rate_3   := line_rate 2 +LR_SIZES=64 +LR_MIXES=quad +LR_WINDOW=50000 +LR_SETTLE=10000
 TOP_dwrr_overdraft_1 := dwrr_overdraft 1
 

@@ -874,6 +874,8 @@ module bqt_tb;
   `include "bqt_test_pause.svh"
   `include "bqt_test_reset_domains.svh"
   `include "bqt_test_topology.svh"
+  `include "bqt_test_table_edges.svh"
+  `include "bqt_test_sched_work.svh"
   `include "bqt_test_dwrr_overdraft.svh"
   `include "bqt_tb_cover.svh"
 
@@ -922,6 +924,8 @@ module bqt_tb;
       "pause":          test_pause();
       "reset_domains":  test_reset_domains();
       "topology":       test_topology();
+      "table_edges":    test_table_edges();
+      "sched_work":     test_sched_work();
       "dwrr_overdraft": test_dwrr_overdraft();
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
