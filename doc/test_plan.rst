@@ -225,6 +225,10 @@ The features below are exercised by the tests given in the following table.
      - ``top_vmiss_1``
    * - Services and sites moved between parents and ports under traffic
      - ``top_topology_1``
+   * - Site work after shaped commits, sweep lanes and excess turns
+     - ``top_sched_work_1``
+   * - First and last entries of every register table
+     - ``top_table_edges_1``
    * - DWRR quanta below the frame length at the site, service and queue
        levels, shares against the fluid computation scaled to the port's
        measured rate

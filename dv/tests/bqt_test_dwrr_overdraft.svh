@@ -25,6 +25,9 @@ task automatic test_dwrr_overdraft();
   for (int p = 0; p < PORTS; p++) reg_write(ADM_PORT_MAX + 4 * p, MAX_FRAME);
   enable_port(0, 25000);
 
+  // A port CIR below the rate only orders ports, so the shares keep the quanta
+  shape_set(0, 1'b1, 5.0, MAX_FRAME + 20);
+
   // Sites 0 and 1 of port 0 at 1:3
   site_quantum(0, 64);
   site_quantum(1, 192);
