@@ -889,6 +889,8 @@ module bqt_tb;
   `include "bqt_test_sched_work.svh"
   `include "bqt_test_pause_toggle.svh"
   `include "bqt_test_express_disabled.svh"
+  `include "bqt_test_dwrr_overdraft.svh"
+  `include "bqt_tb_cover.svh"
 
   initial begin
     string path;
@@ -939,6 +941,7 @@ module bqt_tb;
       "sched_work":     test_sched_work();
       "pause_toggle":   test_pause_toggle();
       "express_disabled": test_express_disabled();
+      "dwrr_overdraft": test_dwrr_overdraft();
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
