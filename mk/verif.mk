@@ -76,8 +76,7 @@ COV_TIMEOUT   ?= 1800
 COV_TOP_BIN   := $(COV_DIR)/top/Vbqt_tb
 # Files whose cover properties and covergroups the report expects to find
 COV_POINT_FILES := $(wildcard dv/tb/*.svh rtl/*/*.sv)
-# The scheduler starves one site of a port in this test's window on some
-# random streams, and Verilator's stream at seed 1 is one of them
+# Tests that fail only in the coverage build, none today
 COV_KNOWN_FAIL :=
 # The longest runs go first, so that the short ones fill the other jobs
 COV_FIRST     := top_reset_domains_1 top_pause_queued_1 top_shaping_1 top_lossless_1 top_topology_1 top_vmiss_1
