@@ -12,8 +12,7 @@ section 1.2, and a reading of the RTL against the specification added those
 of section 1.3. The change of the scheduler's port readiness was reviewed in
 the same way by a reviewer who had no part in it, which added the cases of
 section 1.4. Each finding below names its fix and the test or run that covers
-it. A test marked "planned" is in the test plan but has not run yet. Test
-names are those of ``make test``.
+it. Test names are those of ``make test``.
 
 1.1 First review
 ----------------
@@ -252,9 +251,9 @@ of that change are listed in the following table.
      - High
      - The pause vector is sampled at stage P and travels with the decision.
        Stages S, V and Q mask with that sample.
-     - Planned: pause toggled on a full priority between P and Q at every
-       offset with the port out of credit, and the assertion that a commit
-       never finds its FIFO full
+     - ``top_pause_toggle_1`` (pause released or pulsed at every offset from
+       0 to 39 cycles with the port out of credit, in three placements),
+       with the assertion that a commit never finds its FIFO full
    * - 24
      - With an 8-cycle loop a port's next P falls in the slot of its previous
        commit. Waiting for the commit makes the loop 10 cycles (36.0 Mpps
@@ -262,11 +261,11 @@ of that change are listed in the following table.
        read counts, work bits and the PIR bucket before the commit updates
        them, so two commits can fill a FIFO past its depth.
      - Medium
-     - The readiness test at P counts the committing decision as done, by a
-       bypass from the commit of its descriptor, PIR charge and post-pop work
-       bits.
-     - ``top_line_rate_1`` measures the rate. Planned: the FIFO-full
-       assertion on in the same run
+     - The readiness test at P counts the committing decision as done. The
+       port's next pick falls after the commit has updated its descriptor
+       count, port PIR charge and post-pop work bits, so no bypass is needed.
+     - ``top_line_rate_1`` and ``top_line_rate_4`` measure the rate, with the
+       assertions that a commit never finds its FIFO full or its port at K
    * - 25
      - A queue waits in a paused FIFO of priority 3. Software maps its index
        to priority 0, and its next frame is committed to the priority-0 FIFO
@@ -283,6 +282,5 @@ of that change are listed in the following table.
      - Medium
      - Admission drops express frames for a disabled port, and each port
        holds at most its own share of the express pool.
-     - Planned: sync traffic to disabled ports beside sync traffic on enabled
-       ports, and a port disabled with sync frames waiting, with no sync drop
-       on the enabled ports
+     - ``top_express_disabled_1`` (sync traffic to seven disabled ports beside
+       enabled ports, then a port disabled with sync frames waiting)

@@ -490,7 +490,9 @@ to send the frame in progress at its credit rate, when its cap allows it and
 
 The block reads at most one cell per cycle, at most one cell per port every
 four cycles, and never the last cell of two frames in consecutive cycles. One
-port can thus carry 46 Gb/s.
+port can thus carry 46 Gb/s. When several ports can be read in one cycle, the
+ports whose credit count is above half their limit are read first, and each
+group is served in round robin.
 
 6. Scheduling
 =============

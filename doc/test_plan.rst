@@ -59,10 +59,13 @@ table. Section 3 lists the cover points by name.
      - Cover points
    * - 1. Line rate with all 16 ports backlogged and 1,024 services active,
        every port within 0.5%, 148.8 Mpps at 64 bytes
-     - ``top_line_rate_1`` (four 25 Gb/s ports, 64 bytes),
-       ``top_line_rate_2`` (16 ports, 65 bytes), ``top_line_rate_3`` (four
-       25 Gb/s ports, 64 bytes, second seed), ``long`` (64, 65, 1,518 and
-       mixed sizes on both port mixes, 200,000 cycles)
+     - ``top_line_rate_1`` and ``top_line_rate_6`` (four 25 Gb/s ports, 64
+       bytes, two seeds), ``top_line_rate_2`` (16 ports, 65 bytes),
+       ``top_line_rate_3`` (four 25 Gb/s ports, alternating 64 and 65 bytes
+       and 9,216 bytes), ``top_line_rate_4`` (16 ports, 64 bytes, every
+       service backlogged, service bound), ``top_line_rate_5`` (16 ports,
+       alternating 64 and 65 bytes), ``long`` (64, 65, 1,518, 9,216 and mixed
+       sizes on both port mixes, 200,000 cycles)
      - DWRR turn ends, bank conflicts, shaper conformance
    * - 2. Sync that never waits: SOP to SOP within 120 cycles plus the frame
        in progress, timestamp unchanged, order kept
@@ -129,8 +132,8 @@ table.
      - ``top_sync_jumbo_1``
      - ``bqt_deq_cov_express_over_scheduled``
    * - Alternating 64- and 65-byte frames
-     - None yet (section 5)
-     - None
+     - ``top_line_rate_3``, ``top_line_rate_5``
+     - Bank conflicts
    * - PFC pause on a port with every queue under it backlogged
      - ``top_pause_1``, ``top_pause_queued_1``
      - Pause transitions
@@ -344,11 +347,7 @@ Verilator draws its random numbers from another generator than the simulator,
 so a test under Verilator sees other frame choices and orders than the same
 test and seed in ``make test``. A test whose verdict depends on that stream
 is a known issue. The known failures of ``make test`` are also known failures
-here, and ``top_line_rate_1`` is one under Verilator only. The scheduler
-leaves the first site of one port unserved for the whole window on four of
-the five random streams that were tried (seeds 1 and 2 under Verilator, seeds
-2 and 4 in the simulator), and only the simulator's seed 1 escapes it.
-``top_line_rate_3`` runs the same test on seed 2, where both simulators fail. The assertion sections of the RTL are compiled and measured
+here. The assertion sections of the RTL are compiled and measured
 with the rest of ``rtl/``. The following table lists the exclusions from the
 measured code.
 
@@ -375,16 +374,10 @@ that runs today.
 
    * - Case
      - Status
-   * - Alternating 64- and 65-byte frames on every port at line rate
-     - No test. Planned with the scheduler's port arbitration
-   * - Pause toggled on a full priority between P and Q at every offset, with
-       the port out of credit, and the assertion that a commit never finds
-       its descriptor FIFO full
-     - Planned with the scheduler's port readiness
-   * - Sync traffic to disabled ports beside sync traffic on enabled ports
-     - Planned with the express admission of disabled ports
    * - Configuration writes racing admission decisions
      - Not checked. Tests keep ingress idle around such writes, because the
        model applies a write when its APB access ends
-   * - Gate-level simulation from unknown state
-     - Not run
+   * - Gate-level simulation
+     - ``make gate-reset`` takes the synthesized top at the layout
+       configuration out of reset from unknown state. The full-size netlist
+       beside the RTL on one top-level test (``make gate``) has not completed
