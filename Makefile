@@ -74,7 +74,7 @@ LONG_line_rate_mix16_large := line_rate 1 +LR_SIZES=1518,9216,mixed +LR_MIXES=mi
 LONG_pause_toggle := pause_toggle 1 +TOGGLE_FIRST=0 +TOGGLE_LAST=95
 
 # Tests that fail today and are listed in the known issues
-KNOWN_FAIL        := top_shaping_1 top_lossless_1
+KNOWN_FAIL        := top_shaping_1
 
 UNIT_NAMES := $(patsubst UNIT_%,%,$(filter UNIT_%,$(.VARIABLES)))
 LONG_NAMES := $(patsubst LONG_%,%,$(filter LONG_%,$(.VARIABLES)))

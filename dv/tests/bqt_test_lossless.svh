@@ -7,12 +7,18 @@ localparam int LOSSLESS_PRIO  = 3;
 localparam int LOSSLESS_LEN   = 65;
 localparam int PAIR_CLASS0    = 0;
 localparam int FRAME_CELLS    = 144;
+localparam int PAIR_XOFF      = 64;
+localparam int PAIR_XON       = 32;
+localparam int LOSSY_LONGEST  = 1518;
+localparam int FULL_QUANTUM   = 9216;
+localparam int SLOW_QUANTUM   = 256;
 
 // Link rates in Mb/s: lossless upstream ports 0 to 7, lossy ones 12 and 13
 int ingress_link[PORTS] = '{25000, 25000, 10000, 10000, 1000, 1000, 1000, 1000,
                             0, 0, 0, 0, 25000, 25000, 0, 0};
 int lossless_headroom[PORTS];
 int lossless_queue[PORTS];
+int lossless_quantum[PORTS];
 int lossy_queues[$];
 bit lossless_feeding;
 bit lossy_feeding;
@@ -122,7 +128,7 @@ task automatic lossy_feed(input int first_port, input int last_port);
   while (lossy_feeding) begin
     for (int p = first_port; p <= last_port; p++) begin
       while (upstream[p].size() < 8) begin
-        track_send(make_frame(0, 1518), p, lossy_queues[$urandom_range(lossy_queues.size() - 1)], 0,
+        track_send(make_frame(0, LOSSY_LONGEST), p, lossy_queues[$urandom_range(lossy_queues.size() - 1)], 0,
                    $urandom_range(2));
       end
     end
@@ -167,6 +173,43 @@ function automatic longint lossy_drops();
          bqt_model_stat(STAT_DROP_REASON, 5);
 endfunction
 
+// Backlog the incast must build at every lossless pair, from the fluid
+// shares of the egress ports. Twice XOFF_THRESH is asked for, because the
+// fluid rates leave out the DWRR turns and the drain of the previous phase.
+task automatic lossless_fluid_check(input string phase, input int egress_mbps, input longint duration);
+  int  frame_cells = (LOSSLESS_LEN + 63) / 64;
+  real lossy_mean  = library_mean(0, LOSSY_LONGEST);
+
+  bqt_shares_clear();
+  bqt_shares_port(0, bytes_per_cycle(egress_mbps), overhead_of[0]);
+  bqt_shares_port(1, bytes_per_cycle(mac_mbps[1]), overhead_of[1]);
+  for (int p = 0; p < 12; p++) begin
+    int site;
+    if (ingress_link[p] == 0) continue;
+    site = service_site[lossless_queue[p] / 8];
+    bqt_shares_site(site, site_port[site], 0.0, -1.0, lossless_quantum[p]);
+    bqt_shares_queue(lossless_queue[p], FULL_QUANTUM, real'(LOSSLESS_LEN), bytes_per_cycle(ingress_link[p]));
+  end
+  foreach (lossy_queues[i]) bqt_shares_queue(lossy_queues[i], FULL_QUANTUM, lossy_mean, -1.0);
+  bqt_shares_solve();
+
+  for (int p = 0; p < 12; p++) begin
+    real offered;
+    real served;
+    real backlog;
+    if (ingress_link[p] == 0) continue;
+    offered = bytes_per_cycle(ingress_link[p]);
+    served  = bqt_shares_rate(SHARES_QUEUE, lossless_queue[p]);
+    backlog = (offered - served) * real'(duration) / real'(LOSSLESS_LEN + WIRE_GAP) * real'(frame_cells);
+    $display("[%0d] lossless %s: ingress port %0d fluid share %5.2f of %5.2f Gb/s, %0d cells of backlog in %0d cycles",
+             cycle, phase, p, gbps_of(served, 1), gbps_of(offered, 1), int'(backlog), duration);
+    if (backlog < real'(2 * PAIR_XOFF)) begin
+      tb_error($sformatf("lossless %s: ingress port %0d builds only %0d cells by the fluid shares, the incast would not congest",
+                         phase, p, int'(backlog)));
+    end
+  end
+endtask
+
 // ==========================================================================
 // Phases
 // ==========================================================================
@@ -179,6 +222,7 @@ task automatic lossless_incast(input int egress_mbps, input longint duration);
   mac_mbps[1] = 1000;
   for (int p = 0; p < 12; p++) link_mbps[p] = ingress_link[p];
   for (int p = 12; p < PORTS; p++) ingress_mbps[p] = ingress_link[p];
+  lossless_fluid_check(phase, egress_mbps, duration);
 
   lossless_feeding = 1;
   lossy_feeding    = 1;
@@ -250,7 +294,7 @@ task automatic lossless_full_buffer();
   // Lossy burst
   lossy_before = lossy_drops();
   for (int n = 0; n < 200; n++) begin
-    track_send(make_frame(0, 1518), 14 + n % 2, lossy_queues[n%lossy_queues.size()], 0, n % 3);
+    track_send(make_frame(0, LOSSY_LONGEST), 14 + n % 2, lossy_queues[n%lossy_queues.size()], 0, n % 3);
   end
   while (upstream[14].size() != 0 || upstream[15].size() != 0 || current != null) @(posedge clk);
   repeat (200) @(posedge clk);
@@ -305,14 +349,23 @@ task automatic test_lossless();
     lossless_headroom[p] = lossless ? headroom_reserve(ingress_link[p], xoff_delay, FRAME_CELLS) : 0;
     lossless_queue[p]    = 8 * (4 * p) + 2;
     reserved += lossless_headroom[p] + FRAME_CELLS;
-    reg_write(ADM_PAIR + 16 * pair_of(p) + 'h0, 64);
-    reg_write(ADM_PAIR + 16 * pair_of(p) + 'h4, 32);
+    reg_write(ADM_PAIR + 16 * pair_of(p) + 'h0, PAIR_XOFF);
+    reg_write(ADM_PAIR + 16 * pair_of(p) + 'h4, PAIR_XON);
     reg_write(ADM_PAIR + 16 * pair_of(p) + 'h8, lossless_headroom[p]);
   end
   shared = TOTAL_CELLS - reserved - 2048;
   reg_write(ADM_SHARED_LIM, shared);
   $display("lossless: T %0d ns (%0d cycles), R %0d / %0d / %0d cells at 25 / 10 / 1 Gb/s, SHARED_LIMIT %0d",
            delay_ns, xoff_delay, lossless_headroom[0], lossless_headroom[2], lossless_headroom[4], shared);
+
+  // Small quantum for the sites of the 1 Gb/s upstream ports. With equal
+  // quanta their DWRR share of the egress port is above their link rate in
+  // the 25 and 10 Gb/s phases, and their pairs would never reach XOFF.
+  for (int p = 0; p < 12; p++) begin
+    if (ingress_link[p] == 0) continue;
+    lossless_quantum[p] = ingress_link[p] <= 1000 ? SLOW_QUANTUM : FULL_QUANTUM;
+    reg_write(SCH_SITE_QUANT + 4 * service_site[lossless_queue[p] / 8], lossless_quantum[p]);
+  end
 
   // Lossy queues on the congested port and on a 1 Gb/s port. Alpha 1/32
   // makes most of them overflow their threshold at once, and two at alpha
