@@ -19,6 +19,7 @@ int ingress_link[PORTS] = '{25000, 25000, 10000, 10000, 1000, 1000, 1000, 1000,
 int lossless_headroom[PORTS];
 int lossless_queue[PORTS];
 int lossless_quantum[PORTS];
+int lossless_xoffs[PORTS];
 int lossy_queues[$];
 bit lossless_feeding;
 bit lossy_feeding;
@@ -154,17 +155,21 @@ task automatic lossless_pairs_check(input string phase, input bit expect_xoff);
     if (ingress_link[p] == 0) continue;
     reg_peek(ADM_PAIR_STATS + 8 * pair_of(p), xoffs);
     reg_peek(ADM_PAIR_STATS + 8 * pair_of(p) + 4, high);
-    $display("[%0d] lossless %s: ingress port %0d at %5.1f Gb/s, headroom high-water %4d of R %4d, %0d XOFF assertions",
-             cycle, phase, p, real'(ingress_link[p]) / 1000.0, high, lossless_headroom[p], xoffs);
+    $display("[%0d] lossless %s: ingress port %0d at %5.1f Gb/s, headroom high-water %4d of R %4d, %0d XOFF assertions, %0d in all",
+             cycle, phase, p, real'(ingress_link[p]) / 1000.0, high, lossless_headroom[p],
+             xoffs - lossless_xoffs[p], xoffs);
     if (high > lossless_headroom[p]) begin
       tb_error($sformatf("lossless %s: ingress port %0d headroom high-water %0d above R %0d", phase, p,
                          high, lossless_headroom[p]));
     end
-    if (expect_xoff && xoffs == 0) begin
+    // XOFF_COUNT is never cleared, so the phase's own assertions are
+    // counted from the previous reading
+    if (expect_xoff && xoffs == lossless_xoffs[p]) begin
       tb_error($sformatf("lossless %s: ingress port %0d never saw XOFF, the incast did not congest",
                          phase, p));
     end
     reg_write(ADM_PAIR_STATS + 8 * pair_of(p) + 4, 0);
+    lossless_xoffs[p] = xoffs;
   end
 endtask
 
