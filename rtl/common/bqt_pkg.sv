@@ -82,6 +82,30 @@ package bqt_pkg;
     return cfg.ports * cfg.lossless_classes;
   endfunction
 
+  // Wide counter add. Only the addend's width passes through a carry chain,
+  // and the bits above are incremented in pieces picked by the carries.
+  localparam int unsigned COUNT_PIECE_W = 16;
+  localparam int unsigned COUNT_PIECES  = 3;
+  localparam int unsigned WIDE_COUNT_W  = LEN_W + COUNT_PIECES * COUNT_PIECE_W;
+
+  function automatic logic [WIDE_COUNT_W-1:0] wide_count_add(logic [WIDE_COUNT_W-1:0] value,
+                                                             logic [LEN_W-1:0] addend);
+    logic [LEN_W:0] low;
+    logic [WIDE_COUNT_W-1:0] result;
+    logic carry;
+    low = {1'b0, value[LEN_W-1:0]} + {1'b0, addend};
+    result = value;
+    result[LEN_W-1:0] = low[LEN_W-1:0];
+    carry = low[LEN_W];
+    for (int piece = 0; piece < COUNT_PIECES; piece++) begin
+      logic [COUNT_PIECE_W-1:0] bits;
+      bits = value[LEN_W+piece*COUNT_PIECE_W+:COUNT_PIECE_W];
+      if (carry) result[LEN_W+piece*COUNT_PIECE_W+:COUNT_PIECE_W] = bits + 1'b1;
+      carry = carry && &bits;
+    end
+    return result;
+  endfunction
+
   // A cell ID is {bank, index} in its low bits, with zeros above
   function automatic logic [BANK_W-1:0] cell_bank(bqt_cfg_t cfg, logic [CELL_W-1:0] cell_id);
     return BANK_W'(cell_id >> $clog2(cfg.bank_cells));

@@ -112,31 +112,6 @@ module bqt_regs_qcount
   // Update stage
   // ==========================================================================
 
-  // Only the addend's width passes through a carry chain. The bits above are
-  // incremented in pieces beside it, and the carry of the low sum and the
-  // all-ones test of each lower piece pick them.
-  localparam int unsigned PIECE_W = 16;
-  localparam int unsigned PIECES = 3;
-  localparam int unsigned WIDE_W = LEN_W + PIECES * PIECE_W;
-
-  function automatic logic [WIDE_W-1:0] count_add(logic [WIDE_W-1:0] value,
-                                                  logic [LEN_W-1:0] addend);
-    logic [LEN_W:0] low;
-    logic [WIDE_W-1:0] result;
-    logic carry;
-    low = {1'b0, value[LEN_W-1:0]} + {1'b0, addend};
-    result = value;
-    result[LEN_W-1:0] = low[LEN_W-1:0];
-    carry = low[LEN_W];
-    for (int piece = 0; piece < PIECES; piece++) begin
-      logic [PIECE_W-1:0] bits;
-      bits = value[LEN_W+piece*PIECE_W+:PIECE_W];
-      if (carry) result[LEN_W+piece*PIECE_W+:PIECE_W] = bits + 1'b1;
-      carry = carry && &bits;
-    end
-    return result;
-  endfunction
-
   logic [ FIRST_W-1:0] old_first;
   logic [SECOND_W-1:0] old_second;
   logic [ FIRST_W-1:0] new_first;
@@ -144,8 +119,8 @@ module bqt_regs_qcount
 
   assign old_first  = read_data[FIRST_W-1:0];
   assign old_second = read_data[WIDTH-1:FIRST_W];
-  assign new_first  = FIRST_W'(count_add(WIDE_W'(old_first), event_first_q));
-  assign new_second = SECOND_W'(count_add(WIDE_W'(old_second), event_second_q));
+  assign new_first  = FIRST_W'(wide_count_add(WIDE_COUNT_W'(old_first), event_first_q));
+  assign new_second = SECOND_W'(wide_count_add(WIDE_COUNT_W'(old_second), event_second_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

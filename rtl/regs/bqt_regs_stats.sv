@@ -132,30 +132,6 @@ module bqt_regs_stats
   assign port_hit   = out_q.valid & (32'(out_q.port) < CFG.ports);
   assign port_index = PORT_IW'(out_q.port);
 
-  // Only the length's width passes through a carry chain. The upper bytes
-  // are incremented in pieces beside it and picked by the carries.
-  localparam int unsigned PIECE_W = 16;
-  localparam int unsigned PIECES = 3;
-  localparam int unsigned WIDE_W = LEN_W + PIECES * PIECE_W;
-
-  function automatic logic [WIDE_W-1:0] count_add(logic [WIDE_W-1:0] value,
-                                                  logic [LEN_W-1:0] addend);
-    logic [LEN_W:0] low;
-    logic [WIDE_W-1:0] result;
-    logic carry;
-    low = {1'b0, value[LEN_W-1:0]} + {1'b0, addend};
-    result = value;
-    result[LEN_W-1:0] = low[LEN_W-1:0];
-    carry = low[LEN_W];
-    for (int piece = 0; piece < PIECES; piece++) begin
-      logic [PIECE_W-1:0] bits;
-      bits = value[LEN_W+piece*PIECE_W+:PIECE_W];
-      if (carry) result[LEN_W+piece*PIECE_W+:PIECE_W] = bits + 1'b1;
-      carry = carry && &bits;
-    end
-    return result;
-  endfunction
-
   // The port's counts are read in the cycle of the event and written back in
   // the next one. Events come at most every other cycle, so a read never
   // misses a pending write.
@@ -193,8 +169,8 @@ module bqt_regs_stats
       port_express_q <= '0;
     end else if (port_update_q) begin
       port_frames_q[port_update_index_q] <= port_frames_old_q + 1'b1;
-      port_bytes_q[port_update_index_q] <= BYTES_W'(count_add(
-          WIDE_W'(port_bytes_old_q), port_update_length_q
+      port_bytes_q[port_update_index_q] <= BYTES_W'(wide_count_add(
+          WIDE_COUNT_W'(port_bytes_old_q), port_update_length_q
       ));
       if (port_update_express_q) begin
         port_express_q[port_update_index_q] <= port_express_old_q + 1'b1;
