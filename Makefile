@@ -90,6 +90,8 @@ ci:
 	$(MAKE) --no-print-directory lint
 	$(MAKE) --no-print-directory elab
 	$(MAKE) --no-print-directory frames-check
+	$(MAKE) --no-print-directory formal
+	$(MAKE) --no-print-directory mutants
 	$(MAKE) --no-print-directory test
 
 # ============================================================================
