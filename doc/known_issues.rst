@@ -6,7 +6,8 @@ Bequia-TM Known Issues
 ==============
 
 The block carries the open issues below. Each has a line and a reason, and
-none of them corrupts data in the tests that ran.
+none of them corrupts data in the tests that ran. A test listed here as a
+known failure still runs in ``make test``, which counts it apart.
 
 .. list-table::
    :header-rows: 1
@@ -14,84 +15,103 @@ none of them corrupts data in the tests that ran.
 
    * - Issue
      - Reason and status
-   * - DWRR shares follow descriptor room instead of quanta
-     - ``top_shaping_1`` fails (known failure in ``make test``). A queue,
-       service or site is eligible only while its priority's descriptor FIFO
-       has room, and the scheduler fills those FIFOs faster than a port
-       drains them, so picks follow FIFO age and the DWRR pointer moves to
-       whichever child has room. Queue quanta then have no effect (six queues
-       of quanta 2 to 7 get equal shares) and a sibling can starve (site 0 at
-       0 Gb/s beside a site with two backlogged queues). A change that holds a
-       port back while any unpaused DWRR priority is full restores the shares
-       within 1% but starves priorities 3 to 7 behind strict priority within
-       the pause test's window, so it is not applied. The specification must
-       settle how room and DWRR interact before the fix.
-   * - 25 Gb/s ports at 92% with 16 ports of 65-byte frames
-     - ``top_line_rate_2`` fails (known failure in ``make test``). With two
-       25, four 10 and ten 1 Gb/s ports and every service backlogged, the
-       25 Gb/s ports carry 23.0 Gb/s. No decision is wasted, so the loss is
-       thought to come from port round robin among 16 ports against the 25
-       Gb/s ports' need of 82% of their decision rate. The same ports pass at
-       64, 1,518 and mixed sizes, and four 25 Gb/s ports pass at 64 and 65
-       bytes.
-   * - Services served late
-     - With 64 sites per port, a few services sent no frame in a 50,000-cycle
-       window on seeds 2 and 3 (seed 1, which ``make test`` runs, passes). In
-       the full 16-port run at 64 bytes, 11 of 1,024 services sent nothing in
-       200,000 cycles. This is thought to be the room effect above.
-   * - Timing at the synthesis estimate
-     - The layout estimate of ``make synth`` meets 2.777 ns with 11 ps to
-       spare. With ideal clocks and wires, the same run reports -249 ps in the
-       shaper's site banks (conformance bits after the bucket update), -103 ps
-       from the admission input register to ``pfc_xoff`` and -29 ps in the
-       statistics counters. These figures move by up to about 250 ps between
-       runs, because synthesis trades spare time for area. Two changes were
-       made (the shaper port stage and the admission register read), and the
-       remaining paths are listed here as the best figures so far.
+   * - Shaped node misses 100 us windows behind DWRR turns
+     - ``top_shaping_1`` fails (known failure). Every DWRR share is within
+       2% of the fluid computation (queues within 0.81%, services 1.59%,
+       sites 0.67%). Service 64, whose PIR is rewritten from 0.5 to 1.5 Gb/s
+       under traffic with a burst of one 1,518-byte frame, misses the
+       requirement's 1% or one frame in 5 of 322 windows of 100 us (worst
+       1,759 bytes short against 1,548 allowed), which is also beyond the
+       bound of section 7.3 of the specification. Site 0 misses one window
+       that straddles its rate change by 30 bytes. The node loses its DWRR
+       turn while its PIR bucket is negative and its bucket then reaches its
+       burst while it waits, so tokens are lost. ``top_sched_work_1`` shows
+       the same effect: a service shaped to 2 Gb/s with a 1,538-byte burst
+       beside an unshaped sibling reached 1.44 Gb/s with quanta of 9,216
+       bytes and 2.00 Gb/s with quanta of 256, and the test uses 256.
+   * - Scheduler timing at the synthesis estimate
+     - In ``make synth`` every unit has 100 ps or more of slack with ideal
+       clocks and wires except the scheduler, with -105 ps from the commit's
+       site rewrite (``u_elig.rewrite_c3``) to the port pick (``port_dec``)
+       and +95 ps to the in-flight flags. The layout estimate of the whole
+       design meets 2.777 ns with 50 ps to spare. The figures move by up to
+       about 250 ps between runs, because synthesis trades spare time for
+       area.
+   * - Service pick drives its requests combinationally
+     - The 1,024-way select of stage V is split into groups of 32 whose queue
+       vectors are registered, and the pick chooses among the groups. The
+       head-length request and the service table address still leave from
+       the combinational pick.
    * - Configuration writes racing decisions
      - The specification lets a decision use the old or the new value of a
        configuration write. The reference model applies a write when its APB
        access ends, so a test keeps ingress idle around such a write, and the
        race is not checked.
-   * - Scheduler service pick
-     - The service pick of stage V drives the head-length request, the
-       service table address and a 1,024-way select of the non-empty bits. It
-       passes only because synthesis builds buffer trees on that fan-out.
-   * - No layout, equivalence check or gate-level run
-     - ``make pnr``, the equivalence check of the routed netlist and the
-       netlist simulation from unknown state have not been run.
-   * - Clock-crossing data paths are not bounded
-     - The constraints declare the two clocks asynchronous. The held request
-       and response data of the register bridge get no maximum delay, so
-       their skew is not checked.
+   * - Express decisions of the admission test are checked as a range
+     - The express ports of ``top_admission_1`` are held with one credit, and
+       the reference model counts the head frame of such a port as possibly
+       read. Its express decisions are checked against the range of possible
+       outcomes, and only the other decisions must match exactly.
+       ``top_express_full_1`` has the same limit.
+   * - Loose checks of the pause and service-bound tests
+     - ``top_pause_1`` allows each DWRR priority 2 x 64 x (quantum + frame +
+       overhead) per interval, more than a priority's share in 8,000 cycles,
+       so only its zero, strict and paused cases are tight. DWRR shares are
+       checked by ``top_shaping_1``. The service bound of section 6.6 is
+       checked at 64 and 65 bytes only, because at 1,518 bytes and above the
+       buffer cannot hold a frame for every service at once.
    * - Packed register files assume old data on masked bits
      - RAM wrappers pack narrow one-read one-write arrays several entries to a
        register-file word. A read of a word while another entry of it is
        written must return the old value in the bits whose write mask is
        clear. The macro models behave this way, but no datasheet of the
-       macros states it.
-   * - Queue manager proofs are bounded
-     - The link-table proof is unbounded. The order and head-view proofs hold
-       to depths of 23, 21 and 28 steps (10 to 13 cycles of traffic after the
-       sweep). Their properties are checked in the unit testbench
-       procedurally, not as concurrent assertions.
-   * - Allocator proof reads the design without its own assertions
-     - The proof defines the synthesis macro, so only the harness properties
-       are proven. The RTL assertions run in simulation.
-   * - Mutants survive
-     - ``make mutants`` plants the 30 drawn faults, each in a copy of the RTL,
-       and runs its named test. The latest run killed 11, and 14 survived. Two
-       survivors are waived as having no effect and three were proved
-       equivalent, with reasons and proofs in the table and under
-       ``dv/mutants/equiv``. Seven survivors are killed by another existing
-       test, and four (m02, m19, m21, m22) need a new test. Rows m29 and m30
-       left the table because a timing change removed their lines. Rows m31
-       and m32 were drawn to replace them, and were run before the table
-       that holds them was committed.
-   * - Formal, coverage and mutants are not in CI
-     - ``make formal`` passes all seven proofs. ``make coverage`` measured
-       98.8% of lines and 97.3% of branches of the RTL. It exits non-zero
-       because ``top_line_rate_1`` fails under Verilator: only 1,020 of 1,024
-       services sent in the window. The same test passes in the simulator.
-       It also needs lcov, which ``.ci/run`` does not install yet. CI runs
-       lint, the structural check, the frame-library check and ``make test``.
+       macros states it. The proofs read the RAM models with the synthesis
+       macro set, where a read that meets a write returns the old word, so
+       only simulation would catch a design that relies on such a read.
+   * - Queue manager list proofs are bounded
+     - The link-table and allocator proofs are unbounded. The order,
+       head-view and two-service head-view proofs hold to 23, 21 and 28
+       steps. The sweep takes 10 steps with one service and 18 with two, so
+       they cover 13, 11 and 10 cycles of traffic, enough to fill a queue
+       with all four packets but not to drain and refill it. Deeper runs grow
+       about 2.5 times a step, and an induction with list invariants did not
+       finish. The same properties run as concurrent assertions in the queue
+       manager's unit testbench.
+   * - Coverage is not in CI
+     - ``make coverage`` has not completed a full run. From 20 of its runs it
+       measured 97.7% of the RTL's lines and 96.2% of its branches, with 68
+       of 78 cover points hit, and the newer tests have not been measured.
+       A test that ends in a failure writes no coverage data. CI runs lint,
+       the structural check, the frame-library check, ``make formal``,
+       ``make mutants`` and ``make test``.
+   * - Mutant table holds 29 rows
+     - Row m18 left the table when its line left the statistics block, and no
+       row has been drawn in its place yet. ``make mutants`` kills 22 rows,
+       proves 5 equivalent (m23, m24, m28, m31, m32) and waives 2 (m11, m13)
+       with reasons in the table. The proofs of m23 and m32 are whole-module
+       equivalence scripts at a small configuration, because a proof cut at
+       every register cannot follow the state those mutants change.
+   * - Layout unit by unit
+     - ``make pnr`` lays out each unit alone at a small configuration (2
+       ports, 4 sites, 8 services, 2 banks of 64 cells), because the top
+       synthesizes to about 240,000 cells even there. The shaper's banks do
+       not shrink with the configuration, so it is laid out whole at 74,328
+       cells, past the 40,000-cell limit. Each unit has 30% of the period
+       outside it at every boundary port, so paths between units are not
+       timed as joined. The layout configuration uses other macro types than
+       the full design and a descriptor depth of 2. Only the scheduler has
+       been laid out again after the latest RTL changes. The layout
+       constraints declare the clocks asynchronous without the crossing
+       bound of the synthesis constraints.
+   * - Equivalence of routed units
+     - The routed allocator, cell buffer, registers and admission were proven
+       equal to their RTL, on the RTL before the latest changes. The
+       scheduler and dequeue checks ended without an answer within their
+       budget, and the queue manager and shaper were not checked. The
+       register check runs without its crossing rule, so the crossings are
+       not checked there.
+   * - Full-size netlist simulation
+     - The smoke test with the full-size synthesized netlist beside the RTL
+       (``make gate``) needed more than 14 GB and was stopped for memory. Only
+       the reset exit of the netlist at the layout configuration
+       (``make gate-reset``) has passed.

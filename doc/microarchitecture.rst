@@ -102,6 +102,10 @@ The following table gives the timing of the packet path.
      - deq to adm
      - At most one a slot. deq never reads the last cell of two frames in
        consecutive cycles.
+   * - ``port_enable``
+     - deq to adm and sched
+     - Flops of PORT_CTRL. adm tests the enable of an express frame's port at
+       the decision, and sched tests it for port readiness.
 
 The queue manager adds these rules. An enqueue and a pop presented in one
 cycle act pop first. A pop is never presented in the cycle after another pop.

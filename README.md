@@ -31,10 +31,12 @@ ports and registers is specified in `doc/interface.rst`.
   registered crossbars. The banked shared memory behind a crossbar follows the
   idea of the GRVI Phalanx FPGA accelerator framework.
 - Admission with per-queue dynamic thresholds, color-aware WRED, two lossless
-  classes with per-pair XOFF, XON and headroom, and express reservations.
+  classes with per-pair XOFF, XON and headroom, and express reservations with
+  a share of the express pool per port.
 - 8,192 queues under 16 ports, 256 sites and 1,024 services. Strict priority
   and DWRR per service, committed round robin then excess DWRR per site and
-  service, all masked by received PFC pause.
+  service, all masked by received PFC pause. A port is scheduled only while
+  it is short of waiting frames, and ports about to run dry are served first.
 - 1,296 dual-rate shapers with 26 fraction bits and 16 express rate caps.
 - A per-port PTP express queue that carries the ingress timestamp bit-exact.
 - APB4 registers and statistics on their own clock.
@@ -45,52 +47,79 @@ ports and registers is specified in `doc/interface.rst`.
 make lint         # Verilator -Wall and slang on the top level
 make elab         # synthesis reads the design: no latch, loop or bad driver
 make test         # unit and top-level tests in the simulator
-make ci           # all of the above, as CI runs them (.ci/run)
-make long         # full-length rate, shaping, lossless, pause and topology runs
 make formal       # proofs of the allocator and the queue lists
 make mutants      # the planted faults of dv/mutants/mutants.tsv
-make coverage     # line and branch coverage with Verilator
+make ci           # the targets above, as CI runs them (.ci/run)
+make long         # full-length line-rate, shaping, lossless, pause and topology runs
+make coverage     # line, branch and cover-point coverage with Verilator
 make synth        # full-size synthesis at the slow corner
+make pnr          # synthesis, layout and equivalence of each unit at a small size
+make gate-reset   # the synthesized top at that size leaves reset from unknown state
+make gate         # the full-size synthesized netlist beside the RTL on one test
 ```
 
 `make test` counts the tests listed as known failures apart and does not fail
 on them.
 
-`.ci/run` installs the Python packages the tests use and runs `make ci`. The
-commands of the simulator and the synthesis tool are in `tools/`, with their
-versions in `tools/README.rst`.
+`.ci/run` installs the system and Python packages the targets use and runs
+`make ci`. The commands of the simulator, synthesis, the router and the
+equivalence check are in `tools/`, with their versions in `tools/README.rst`.
+
+`make pnr` lays the design out unit by unit. The whole design is about 535,000
+cells, and even the smallest configuration of the top (2 ports, 4 sites, 8
+services, 2 banks of 64 cells) synthesizes to about 240,000, far past what one
+layout run takes. Each unit is therefore synthesized at that configuration,
+passed as a parameter of the unit, and laid out under the stock OpenROAD flow
+at the slow and fast corners from one configuration file and one set of
+constraints in `syn/pnr/`.
 
 ## Layout
 
 | Folder | Content |
 |---|---|
 | `rtl/` | The design, one folder per unit, with the file list `rtl/bqt_top.f` |
-| `dv/` | C reference model, top-level testbench, tests, unit testbenches and macro models |
+| `dv/` | C reference model, top-level testbench, tests, unit testbenches, macro models and mutant table |
 | `formal/` | Proofs at small sizes |
-| `doc/` | Interface specification, microarchitecture, design review, known issues |
+| `doc/` | Interface specification, microarchitecture, test plan, design review, known issues |
 | `sw/` | Register header for software |
-| `syn/` | Timing constraints |
+| `syn/` | Timing constraints and the layout configuration |
 | `tools/` | Tool commands and versions |
 
 ## Results
 
 The figures below were measured by the make target named with them. `make
 long` runs the full-length tests, which `make test` runs in shortened form.
-Timing is the synthesis estimate at the slow corner, before any layout.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Four 25 Gb/s ports, 64 and 65-byte frames, 200,000-cycle window | every port within 0.5% | within 0.003%, 148.810 Mpps at 64 bytes, 147.06 Mpps at 65 bytes | `long` (`line_rate`) |
-| 16 ports of 1, 10 and 25 Gb/s, 64, 1,518 and mixed sizes | every port within 0.5% | within 0.1%, 148.81 Mpps at 64 bytes, with 11 of 1,024 services unserved in the window (known issue) | `long` (`line_rate`) |
-| 16 ports of 1, 10 and 25 Gb/s, 65-byte frames | every port within 0.5% | 25 Gb/s ports at 92% (known issue) | `test` (`top_line_rate_2`) |
-| Lossless incast at 25, 10 and 1 Gb/s with a 4 us response | no lossless drop | no lossless drop, headroom high-water at most 304 of 442 cells from a 25 Gb/s port | `test` (`top_lossless_1`) |
-| Shaped ports and sites over every 100 us window | within 1% or one frame | within one frame (1,400 bytes worst) | `long` (`shaping`) |
-| DWRR shares against the fluid model | within 2% | sites within 0.15%, queue quanta not followed (known issue) | `long` (`shaping`) |
-| Sync frame wait beyond the frame in progress | at most 120 cycles | at most 26 cycles | `test` (`top_express_1`) |
-| Sync behind a credit-starved jumbo at 1 Gb/s | one frame plus 120 cycles | 182 cycles, against 26,720 | `test` (`top_sync_credit_1`) |
-| Express cap at 1 and 2.5 Gb/s | the cap | 1.004 and 2.488 Gb/s | `test` (`top_express_cap_1`) |
-| Whole design | | 466,193 cells, 730 macros, 0.61 mm2 | `synth` |
-| Setup at 2.777 ns, layout estimate with clock tree | 0 ps or more | +11 ps | `synth` |
+| Four 25 Gb/s ports, 64-byte frames, 50,000-cycle window | every port within 0.5%, 148.8 Mpps | 148.810 Mpps | `test` (`top_line_rate_1`) |
+| 16 ports of 1, 10 and 25 Gb/s, 65-byte frames | every port within 0.5% | 25 Gb/s ports within 0.03%, 147.060 Mpps | `test` (`top_line_rate_2`) |
+| Four 25 Gb/s ports, alternating 64 and 65 bytes, and 9,216 bytes | every port within 0.5% | 147.933 Mpps at 64 and 65 bytes, 9,216 bytes within 0.01% | `test` (`top_line_rate_3`) |
+| 16 ports, 64-byte frames, all 1,024 services backlogged | every port within 0.5%, 148.8 Mpps | 148.820 Mpps | `test` (`top_line_rate_4`) |
+| 16 ports, alternating 64 and 65 bytes, all services backlogged | every port within 0.5% | within 0.17%, 147.938 Mpps | `test` (`top_line_rate_5`) |
+| 16 ports at 64 and 65 bytes, 200,000-cycle window | every port within 0.5% | within 0.09%, 148.810 and 147.058 Mpps | `long` (`line_rate_mix16`, its 64 and 65-byte alternating point not completed) |
+| Four 25 Gb/s ports at 1,518 and 9,216 bytes, 200,000-cycle window | every port within 0.5% | within 0.002% | `long` (`line_rate_large`, its mixed-size point not run) |
+| Service bound of the specification, 16 ports at 64 bytes | 13,716 bytes | longest gap 4,032 bytes | `test` (`top_line_rate_4`) |
+| DWRR shares against the fluid model | within 2% | queues within 0.81%, services 1.59%, sites 0.67% | `test` (`top_shaping_1`) |
+| Shaped nodes over every 100 us window | within 1% or one frame | 5 of 322 windows of one service missed, worst 1,759 bytes short (known issue) | `test` (`top_shaping_1`) |
+| Strict queue beside DWRR queues | all of its service's rate | 0.497 of 0.5 Gb/s, DWRR queues 0 bytes | `test` (`top_shaping_1`) |
+| Pause toggled around a decision, port without credit | no frame lost, commit never finds its FIFO full | 240 runs, none | `test` (`top_pause_toggle_1`) |
+| Sync beside seven disabled ports | no sync drop on enabled ports | none | `test` (`top_express_disabled_1`) |
+| Lossless incast at 25, 10 and 1 Gb/s with a 4 us upstream response, lossy classes overflowing | no lossless drop | none, headroom high-water at most 304 of 442 cells | `test` (`top_lossless_1`) |
+| Sync frame wait beyond the frame in progress | at most 120 cycles | every sync frame inside the bound, least slack 115 cycles | `test` (`top_express_1`) |
+| Whole design | | 534,792 cells, 731 macros, 0.62 mm2 | `synth` |
+| Setup at 2.777 ns, layout estimate with clock tree | 0 ps or more | +50 ps | `synth` |
+| Proofs | every task passes | 7 of 7, allocator and link table unbounded, list order and head views bounded at 23, 21 and 28 steps | `formal` |
+| Drawn one-line faults (deliberate test bugs in copies of the RTL) | each killed, proved equivalent or waived, at most two waived | 29 rows: 22 killed, 5 proved equivalent, 2 waived, none survived | `mutants` |
+| Routing of the eight units at the layout configuration | every net routed, no router DRC violation | none unrouted, no violation | `pnr` |
+| Setup and hold at 2.777 ns and the APB clock, WC and BC corners | 0 ps or more | setup +360 ps (shaper), hold +11 ps (admission) at worst | `pnr` |
+| Routed netlist equal to its RTL | proven | allocator, cell buffer, registers and admission proven; scheduler and dequeue without an answer; queue manager and shaper not run (known issue) | `pnr` |
+| Synthesized top leaves reset from unknown state | every control output known | known on every edge after the reset synchronizers | `gate-reset` |
+| RTL lines and branches under Verilator | 90% each | 97.7% and 96.2% from 20 of the runs (known issue) | `coverage` |
+
+The layout figures come from the RTL before the latest scheduler, admission,
+shaper and statistics changes, except the scheduler's, which was laid out
+again on them (setup +380 ps, hold +18 ps).
 
 Cells, macros and worst slack per unit from the same `make synth` run, with
 ideal clocks and wires by fan-out. Synthesis trades spare time for area, so
@@ -98,14 +127,14 @@ these slacks move by up to about 250 ps from one run to the next.
 
 | Unit | Cells | Macros | Area (um2, with macros) | Worst slack (ps) |
 |---|---|---|---|---|
-| bqt_adm | 50,295 | 38 | 40,530 | -103 |
-| bqt_calloc | 5,246 | 24 | 7,396 | +378 |
-| bqt_cbuf | 18,456 | 128 | 355,009 | +1,678 |
-| bqt_qm | 41,348 | 124 | 89,736 | +858 |
-| bqt_sched | 136,713 | 44 | 28,737 | +125 |
-| bqt_shp | 125,009 | 222 | 36,278 | -249 |
-| bqt_deq | 71,492 | 6 | 12,202 | +765 |
-| bqt_regs | 17,262 | 144 | 42,379 | -29 |
+| bqt_adm | 53,336 | 38 | 40,926 | +211 |
+| bqt_calloc | 5,183 | 24 | 7,397 | +292 |
+| bqt_cbuf | 19,686 | 128 | 355,079 | +1,397 |
+| bqt_qm | 40,656 | 124 | 89,716 | +830 |
+| bqt_sched | 174,264 | 44 | 34,077 | -105 |
+| bqt_shp | 128,131 | 222 | 36,872 | +199 |
+| bqt_deq | 94,870 | 7 | 15,695 | +592 |
+| bqt_regs | 18,295 | 144 | 42,508 | +306 |
 
 ## Known issues
 
