@@ -8,7 +8,7 @@ PNR_DIR        ?= build/pnr
 PNR_UNITS      ?= calloc cbuf sched regs adm deq qm shp
 PNR_CORES      ?= 4
 PNR_SYNTH_CORES ?= 3
-PNR_ROUTER     ?= /usr/local/bin/laypnr
+PNR_ROUTER     ?= $(shell command -v laypnr)
 
 # Both makes run in the project root and get absolute paths
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
