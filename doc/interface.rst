@@ -754,7 +754,7 @@ The global window is at 0x0_0000, as listed in the following table.
      - ID
      - RO
      - 0x4251_5401
-     - Block identifier
+     - Block identifier and revision
    * - 0x0004
      - STATUS
      - RO
@@ -790,6 +790,31 @@ The global window is at 0x0_0000, as listed in the following table.
      - RO
      - 0
      - Express frames sent on port p, low and high word
+
+The fields of ID are given in the following table. Software identifies the
+block by the block field alone, because the revision is raised with each
+release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 20 50
+
+   * - Bits
+     - Field
+     - Value
+     - Description
+   * - 31:8
+     - block
+     - 0x42_5154
+     - Block identifier, the ASCII characters ``BQT``
+   * - 7:4
+     - major
+     - 0
+     - Major revision
+   * - 3:0
+     - minor
+     - 1
+     - Minor revision
 
 8.3 Admission window
 --------------------

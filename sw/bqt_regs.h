@@ -65,6 +65,16 @@
 
 #define BQT_ID                        (BQT_WIN_REGS + 0x0000u)
 #define BQT_ID_VALUE                  0x42515401u
+#define BQT_ID_BLOCK_SHIFT            8u
+#define BQT_ID_BLOCK_MASK             0xFFFFFF00u
+#define BQT_ID_BLOCK_VALUE            0x00425154u
+#define BQT_ID_MAJOR_SHIFT            4u
+#define BQT_ID_MAJOR_MASK             0x000000F0u
+#define BQT_ID_MINOR_SHIFT            0u
+#define BQT_ID_MINOR_MASK             0x0000000Fu
+#define BQT_ID_BLOCK(id)              (((id) & BQT_ID_BLOCK_MASK) >> BQT_ID_BLOCK_SHIFT)
+#define BQT_ID_MAJOR(id)              (((id) & BQT_ID_MAJOR_MASK) >> BQT_ID_MAJOR_SHIFT)
+#define BQT_ID_MINOR(id)              (((id) & BQT_ID_MINOR_MASK) >> BQT_ID_MINOR_SHIFT)
 
 #define BQT_STATUS                    (BQT_WIN_REGS + 0x0004u)
 #define BQT_STATUS_CORE_READY_SHIFT   0u
