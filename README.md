@@ -5,22 +5,41 @@ with up to 16 Ethernet ports of 1, 10 or 25 Gb/s. It is written in
 SystemVerilog for one core clock of 360 MHz on ASAP7. The behaviour at its
 ports and registers is specified in `doc/interface.rst`.
 
+The units of `bqt_top` and their connections are shown below. Not drawn are
+the two reset synchronizers, the register that samples `pfc_pause` once for
+both `bqt_sched` and `bqt_deq`, `credit_return` into `bqt_sched` (for its port
+rates), and `free_cells` from `bqt_calloc` to `bqt_regs`.
+
 ```
-               +-------------------------------------------------------------+
- s_axis ------>| bqt_adm ------ cell writes -----> bqt_cbuf (8 x 2,048 x 512) |
-               |   |   ^                               |                     |
- pfc_xoff <----|   |   | releases                      | cell reads          |
-               |   |   |                               v                     |
-               |   |   +------------------------- bqt_deq -------------------+--> m_axis
-               |   |         bqt_calloc               ^   ^  express frames  |<-- credit_return
-               |   | enqueue (free lists)             |   |                  |<-- pfc_pause
-               |   v                                  |   |                  |
-               | bqt_qm -------- descriptors ---------+   |                  |
-               |   ^ pop                                  |                  |
-               | bqt_sched <-----------> bqt_shp ---------+ express caps     |
-               |                                                             |
- APB4 -------->| bqt_regs: registers, statistics, clock crossing             |
-               +-------------------------------------------------------------+
+                   +-------------------- xdesc -----------------------------+
+                   |  +--- xfree, release_out, port_enable -----------------|---+
+                   |  v                                                     v   |
+             +------------+                                              +------------+
+  s_axis --->|            |-- alloc_req -->+------------+<-- read_bank, -|            |---> m_axis
+             |            |<-- alloc_rsp --| bqt_calloc |    free_out    |            |
+  pfc_xoff <-|            |                +------------+                |            |<--- credit_return
+             |  bqt_adm   |                                              |            |<--- pfc_pause
+             |            |-- cell_wr ---->+------------+<-- rd_req -----|            |
+             |            |                |  bqt_cbuf  |--- rd_rsp ---->|            |
+             |            |                +------------+                |            |
+             |            |-- enq_req, --->+------------+<-- link_rd_req |  bqt_deq   |
+             |            |   link_wr      |   bqt_qm   |--- link_rd_rsp>|            |
+             +------------+                |            |--- desc ------>|            |
+                |      ^                   +------------+                |            |
+                |      |         head_req,   |      ^  nonempty,         |            |
+        in_stat |      | csr     pop_req     v      |  enq_note,         |            |
+                v      |                   +------------+  head_rsp      |            |
+             +------------+                |            |<-- desc_pop, --|            |
+  APB4 ----->|            |--- csr ------->| bqt_sched  |    port_enable |            |
+             |            |                +------------+                |            |
+             |            |         charge   |      ^  conformance       |            |
+             |  bqt_regs  |                  v      |                    |            |
+             |            |                +------------+                |            |
+             |            |--- csr ------->|  bqt_shp   |<-- xcharge ----|            |
+             |            |                |            |--- xcap_ok --->|            |
+             |            |                +------------+                |            |
+             |            |<------------- out_stat, csr ---------------->|            |
+             +------------+                                              +------------+
 ```
 
 ## Features
@@ -39,7 +58,8 @@ ports and registers is specified in `doc/interface.rst`.
   it is short of waiting frames, and ports about to run dry are served first.
 - 1,296 dual-rate shapers with 26 fraction bits and 16 express rate caps.
 - A per-port PTP express queue that carries the ingress timestamp bit-exact.
-- APB4 registers and statistics on their own clock.
+- An APB4 slave on its own clock. The registers and statistics it reaches are
+  in the core clock domain.
 
 ## Use
 
@@ -82,6 +102,7 @@ constraints in `syn/pnr/`.
 | `formal/` | Proofs at small sizes |
 | `doc/` | Interface specification, microarchitecture, test plan, design review, known issues |
 | `sw/` | Register header for software |
+| `mk/` | Make include of the coverage, proof and mutant targets |
 | `syn/` | Timing constraints and the layout configuration |
 | `tools/` | Tool commands and versions |
 
