@@ -17,8 +17,9 @@ each ingress port and holds a headroom reserve.
 
 The block has two clock domains. The core domain (``clk``, 360 MHz) holds the
 datapath, the state and the configuration. The APB domain (``pclk``, up to
-100 MHz, asynchronous to ``clk``) holds only the APB slave. Each domain has its
-own active-low asynchronous reset.
+100 MHz, asynchronous to ``clk``) holds only the APB slave. The register bridge
+between them needs ``pclk`` below two thirds of the ``clk`` frequency. Each
+domain has its own active-low asynchronous reset.
 
 In this document a slot is two core cycles. The block makes at most one
 admission decision, one enqueue and one scheduling decision per slot, and
@@ -218,8 +219,8 @@ with no bytes. A frame exactly at the limit is not in error.
 3.4 Flow control
 ----------------
 
-``s_axis_tready`` is low while the core is in reset or in its post-reset sweep.
-It can also fall when the skid buffer is full, when eight frames are between
+``s_axis_tready`` is low until STATUS.ready is set (section 9). It can also
+fall when the skid buffer is full, when eight frames are between
 their SOP and their decision or write, when no cell can be written in that
 cycle, and to pace frames of one beat to one per slot. At
 100 Gb/s of 64-byte frames (148.8 Mpps) ``s_axis_tready`` does not hold back
@@ -287,7 +288,7 @@ entry. N, E[p] and S are defined in section 4.7.
 
 The shared, headroom and express pools and the per-pair counts are charged one
 cell for each kept beat of an admitted frame as the beat is accepted. The pair
-index is i = 2 x in_port + c. A lossless frame in the shared pool adds to its
+index is i = 2 x in_port + c, where c is the lossless class (0 or 1). A lossless frame in the shared pool adds to its
 pair's shared count, and a frame in the headroom pool to its pair's headroom
 count.
 
@@ -338,8 +339,7 @@ frame's color (reserved color 3 uses the red values).
 The LFSR is a 32-bit Galois register. Its next value is (L >> 1) XOR
 0x8020_0003 when bit 0 of L is set, and L >> 1 otherwise. It steps once after
 every admission decision, whatever the outcome, and the test uses the value
-before the step. Its reset value is 1, and it can be read and written at
-ADM_LFSR (writing zero stores 1).
+before the step. Software can read and write it at LFSR (section 8.3).
 
 4.5 Lossless pairs and XOFF
 ---------------------------
@@ -348,13 +348,10 @@ Each pair has an XOFF state. XOFF is asserted when the pair's shared count
 reaches XOFF_THRESH or its headroom count is above zero. It is released when
 the shared count is at or below XON_THRESH and the headroom count is zero.
 XOFF_THRESH must be above XON_THRESH. The bits of a class that is not enabled
-stay low. The
-state drives ``pfc_xoff`` bit (in_port, prio of class c). The output changes
+stay low. The state drives ``pfc_xoff`` bit (in_port, prio of class c). The output changes
 within 10 cycles of the accepted beat or release that crosses the threshold.
 When both classes name one priority, class 0 admits the frames and the output
 bit is asserted while either pair is in XOFF.
-XOFF_COUNT counts the assertions, and HEADROOM_HWM holds the highest headroom
-count since it was last cleared.
 
 The headroom reserve R of a pair, in cells, must cover the upstream response
 time T (up to 4 us) and the XOFF latency L (10 cycles, 27.8 ns):
@@ -400,10 +397,7 @@ following table. Divisions round down, and EXPRESS_MAX_LEN above 9,216 acts as
        is accepted, and reduced by the frame's cell count at its release
        (section 4.6)
 
-The enable tested at step 3 is PORT_CTRL[p].enable at the decision. A decision
-made while PORT_CTRL[p] is written uses the old or the new value, as for a
-QCFG write (section 10), and later decisions use the new value. Frames for a
-disabled port are counted in DROP_COUNT[9] only.
+The enable tested at step 3 is PORT_CTRL[p].enable at the decision.
 
 Because a frame takes at most N cells and the frames of one port are
 admitted only while E[p] + N is at most S, E[p] never exceeds S under a steady
@@ -451,7 +445,8 @@ that count is zero). ``m_axis_tdest`` is the egress port. ``m_axis_tuser`` is
 {timestamp, express, error}: the timestamp is the ingress timestamp bit for bit
 for express frames and zero otherwise, express marks an express frame, and
 error marks a frame in error (section 3). All three hold the same value on
-every beat of a frame. Beats of frames for different ports may interleave. The AXI4-Stream rules hold under any ``m_axis_tready`` pattern.
+every beat of a frame. Beats of frames for different ports may interleave.
+The AXI4-Stream rules hold under any ``m_axis_tready`` pattern.
 
 5.2 Credits
 -----------
@@ -670,10 +665,9 @@ in that time.
 
 The bound holds while no site or service of the port has a CIR rate, no PIR
 bucket among them is negative, and the priority of the service is not
-paused. A deficit starts at 9,216 after reset, and keeps the previous quantum
-after a quantum write, until the node's next turn ends or the node becomes
-empty. Until then, the deficit it holds takes the place of Q in the sums for
-that node. With 16 sites a port, four services a site and every quantum and M
+paused. After reset, and after a quantum write until the node's next turn
+ends or the node becomes empty, the deficit the node holds (section 6.3)
+takes the place of Q in the sums for that node. With 16 sites a port, four services a site and every quantum and M
 at 64 bytes, B is 381 + 7 x 15 x 127 = 13,716 bytes.
 
 7. Shaping
@@ -710,13 +704,6 @@ With refresh period P, a backlogged node shaped at rate r sends within one
 maximum frame plus 2 x r x P bytes of its rate over any window. A maximum
 frame here is the largest PORT_MAX_LEN in use plus the port's OVERHEAD. For a service
 at 10 Gb/s that is one frame plus 444 bytes.
-
-7.4 Changes under traffic
--------------------------
-
-A rate or burst written while the node is backlogged takes effect at the node's
-next refresh, and the bucket is then clamped to the new burst. A refresh and a
-charge of the same bucket never lose either update.
 
 8. Registers
 ============
@@ -774,22 +761,22 @@ The global window is at 0x0_0000, as listed in the following table.
      - DROP_COUNT[r]
      - RO
      - 0
-     - Frames dropped for reason r (1 to 10), low and high word
+     - Frames dropped for reason r (1 to 10), 32 bits, low and high word
    * - 0x0200 + 32p
      - TX_FRAMES[p]
      - RO
      - 0
-     - Frames sent on port p, low and high word
+     - Frames sent on port p, 32 bits, low and high word
    * - 0x0208 + 32p
      - TX_BYTES[p]
      - RO
      - 0
-     - Bytes sent on port p (48 bits), low and high word
+     - Bytes sent on port p, 48 bits, low and high word
    * - 0x0210 + 32p
      - EXPRESS_FRAMES[p]
      - RO
      - 0
-     - Express frames sent on port p, low and high word
+     - Express frames sent on port p, 32 bits, low and high word
 
 The fields of ID are given in the following table. Software identifies the
 block by the block field alone, because the revision is raised with each
@@ -819,8 +806,8 @@ release.
 8.3 Admission window
 --------------------
 
-The admission window is at 0x1_0000, as listed in the following table. Pair i
-is lossless class c (0 or 1) of ingress port p, with i = 2p + c.
+The admission window is at 0x1_0000, as listed in the following table. The
+pair index i is defined in section 4.2.
 
 .. list-table::
    :header-rows: 1
@@ -870,7 +857,7 @@ is lossless class c (0 or 1) of ingress port p, with i = 2p + c.
      - LFSR
      - RW
      - 1
-     - WRED random value
+     - WRED random value. Writing zero stores 1
    * - 0x0040 + 4p
      - PORT_MAX_LEN[p]
      - RW
@@ -910,7 +897,8 @@ is lossless class c (0 or 1) of ingress port p, with i = 2p + c.
      - HEADROOM_HWM[i]
      - RW
      - 0
-     - Highest headroom count. Any write clears it
+     - Highest headroom count since the last write. A write clears it (section
+       10)
    * - 0x0400 + 64f + 16k
      - WRED_MIN[f][k]
      - RW
@@ -981,7 +969,8 @@ service its matching parent.
      - PRIO_MAP
      - RW
      - 0xFAC688
-     - Bits 3k+2:3k give the priority of queue index k
+     - Bits 3k+2:3k give the priority of queue index k. The reset value
+       gives index k priority k
    * - 0x0004
      - VMISS
      - RO
@@ -1146,14 +1135,13 @@ following table. Express queues have no per-queue counters.
      - 48
      - Bytes sent
 
-Every statistic is read-only, starts at zero and wraps. Reading a low word
-captures the high word of the same counter, and reading any high word returns
-the value captured by the latest low-word read, so a counter is read
-consistently as low then high. A frame is counted as sent when its last cell is
-read. Frames to an invalid queue count only in DROP_COUNT. The port counters
-include express frames. An address inside a window that no register of the
-tables above occupies gives ``pslverr``. SCRATCH keeps its value through a core
-reset and is cleared by an APB reset.
+Every statistic is read-only, starts at zero and wraps at its width. Reading a
+low word captures the high word of the same counter, and reading any high word
+returns the value captured by the latest low-word read, so a counter is read
+consistently as low then high. The high word of a 32-bit counter reads zero.
+A frame is counted as sent when its last cell is read, and its bytes are its
+frame length without OVERHEAD. Frames to an invalid queue count only in
+DROP_COUNT. The port counters include express frames.
 
 9. Resets and initialization
 ============================
@@ -1161,7 +1149,7 @@ reset and is cleared by an APB reset.
 After ``rst_n`` is released the core sweeps its RAM-held state (free lists,
 queue state, counts, averages, deficits, buckets, statistics) to its reset
 values, which takes at most 8,400 cycles, and then sets STATUS.ready. Until then
-``s_axis_tready`` is low and every core access gets ``pslverr``. While
+``s_axis_tready`` is low and core accesses get ``pslverr`` (section 8.1). While
 ``rst_n`` is asserted ``m_axis_tvalid`` and every ``pfc_xoff`` bit are low.
 
 A reset of the core domain alone returns the core and its configuration to
@@ -1169,21 +1157,25 @@ reset values and discards every buffered frame. The upstream and MAC side must
 treat it as a link reset: a frame in progress on ingress must be restarted from
 its SOP, and each port's MAC FIFO must be flushed before software enables the
 port again. An APB access that is in flight when the core resets completes with
-``pslverr``.
+``pslverr``. SCRATCH keeps its value, because it is in the APB domain.
 
 A reset of the APB domain alone leaves the core, its configuration and its
-traffic untouched. ``pready`` is low while ``presetn`` is asserted. A core access in flight when ``presetn`` is asserted is
-either completed or dropped in the core, and never repeated. The first access
-after either reset completes normally. When an APB reset cut off an access, the
-first access after it may also wait for that access to finish in the core, so
-the bound of section 8.1 does not hold for it. The bridge needs ``pclk`` below
-two thirds of the ``clk`` frequency.
+traffic untouched, and clears SCRATCH. ``pready`` is low while ``presetn`` is
+asserted. A core access in flight when ``presetn`` is asserted is either
+completed or dropped in the core, and never repeated.
+
+An access whose setup phase falls in the first cycle after either reset ends
+completes. After a core reset, ID, STATUS and SCRATCH answer at once and a core
+access gets ``pslverr`` until STATUS.ready is set. After an APB reset that cut
+off an access, the first core access may wait for the cut-off access to finish
+in the core, so the bound of section 8.1 does not hold for it.
 
 10. Concurrent operations
 =========================
 
-The following table gives the outcome wherever two operations can meet on one
-state.
+The outcome wherever two operations can meet on one state or resource is given
+in the following table. Rules stated in an earlier section are referenced
+rather than repeated.
 
 .. list-table::
    :header-rows: 1
@@ -1195,20 +1187,60 @@ state.
      - The result of their issue order. A pop never returns a frame twice and
        an enqueued frame is never lost
    * - Release and admission decision on one pool or queue count
-     - Each is applied once. A decision may or may not see a release of the
-       window in section 4.1
+     - Each is applied once. A decision may or may not see a release made in
+       the window of section 4.1
+   * - Release and beat or last-beat charge of one pool, pair count or queue
+       count in one cycle
+     - Both are applied
+   * - Two express decisions for the last free entry of one port
+     - Decisions are made one at a time, so the first reserves the entry and
+       the second is dropped with reason 7
+   * - Cell write and cell read of one buffer bank in one cycle
+     - Never happens. The write goes to a bank that is not being read. When
+       every free cell is in the bank being read, no cell is written in that
+       cycle and ``s_axis_tready`` can fall (section 3.4)
+   * - APB access to a RAM-held table or per-queue counter and traffic using
+       the same RAM
+     - Traffic goes first. The access takes a spare cycle of the RAM and
+       completes within the bound of section 8.1
    * - Shaper refresh and charge of one bucket
      - Both are applied
+   * - Scheduled charge and express charge of one port PIR bucket in one
+       cycle
+     - Both are applied
    * - Rate or burst write and refresh of its node
-     - The new value applies from the node's next refresh
-   * - Statistics event and APB read of one counter
-     - The read returns the value before or after the event
-   * - QCFG or threshold write and a decision
-     - The decision uses the old or the new value. Later decisions use the new
-       value
+     - The new value applies from the node's next refresh, and the bucket is
+       then clamped to the new burst
+   * - OVERHEAD write and a charge of its port
+     - The charge uses the old or the new value
+   * - Hardware update and APB read of one statistic, pool or pair count,
+       credit count or bucket level
+     - The read returns the value before or after the update. A statistic
+       read low word first is consistent (section 8.8)
+   * - LFSR write and the step of a decision
+     - The written value is stored and that step is lost. The decision uses
+       the old or the new value
+   * - HEADROOM_HWM write and a change of the pair's headroom count
+     - The write clears the value, which follows the headroom count again
+       from the next cycle. A read after the write returns at least the
+       count at that time
+   * - CREDIT_ERR write and a credit error of the same port in one cycle
+     - The bit is set
+   * - QCFG, LOSSLESS, pool limit, threshold, WRED or PORT_CTRL enable write
+       and a decision
+     - The decision uses the old or the new value. Later decisions use the
+       new value. The lossless classes must not be changed while lossless
+       frames are buffered (section 4.6)
+   * - PORT_MAX_LEN or EXPRESS_MAX_LEN write and a frame being received
+     - The frame keeps the limit taken at its SOP beat. The express tests of
+       its decision use the values of section 4.7
    * - Topology, quantum or PRIO_MAP write under traffic
      - Decisions in flight may use the old value. No frame is lost or
        duplicated
+   * - PRIO_MAP write while a queue of the changed index has frames waiting in
+       a port's descriptor FIFO
+     - Frames of that queue may leave out of order. Software changes PRIO_MAP
+       only for queues without waiting frames
    * - ``pfc_pause`` change and frame start on one port
      - A change applies to every frame start whose first cell read is granted
        three or more cycles after the change, and may apply to earlier ones
@@ -1216,40 +1248,39 @@ state.
      - The decision masks with the vector sampled when its port was picked,
        ORed with the current vector. A priority paused by the commit is not
        popped (section 6.4)
+   * - Express frame and scheduled frame ready at one port's frame start
+     - The express frame starts unless its cap bucket is negative (section
+       5.3)
    * - ``credit_return`` and a beat read on one port in one cycle
      - Both are applied
-   * - PORT_CTRL enable write and traffic
-     - The credit count is loaded in the cycle of the write. Returns before it
-       are ignored
-   * - PRIO_MAP write while a queue of the changed index has frames waiting in
-       a port's descriptor FIFO
-     - Frames of that queue may leave out of order. Software changes PRIO_MAP
-       only for queues without waiting frames
+   * - PORT_CTRL write that sets enable, and traffic
+     - The credit count is loaded with the limit in the cycle of the write.
+       A return in that cycle or before it is ignored
+   * - PORT_CTRL write of a lower limit to an enabled port
+     - The credit count is clamped to the new limit. CREDIT_ERR is set only
+       by a return beyond the limit
 
 11. Errors
 ==========
 
-Every error is counted and none stops the block, as listed in the following
-table.
+Every error is counted or flagged and none stops the block. The errors and the
+sections that give their outcome are listed in the following table.
 
 .. list-table::
    :header-rows: 1
+   :widths: 60 40
 
    * - Case
      - Outcome
-   * - Invalid queue ID, disabled queue
-     - Frame dropped, DROP_COUNT by reason
-   * - Shared pool, threshold, WRED, express FIFO, express pool, express
-       port disabled, express share
-     - Frame dropped, DROP_COUNT by reason
-   * - Headroom exhausted
-     - Frame dropped, DROP_COUNT reason 6
+   * - Frame dropped at admission, reasons 1 to 10
+     - DROP_COUNT by reason (section 4.1)
    * - Oversize frame, bad ``tkeep``
-     - Frame cut at the limit or its bad beats kept, egress error bit set
+     - Frame cut or its bad beats kept, egress error bit set (sections 3.2
+       and 3.3)
    * - Credit return beyond the limit
-     - Count saturates, CREDIT_ERR bit set
+     - Count saturates, CREDIT_ERR bit set (section 5.2)
    * - Unmapped or read-only address, core access during reset or sweep
-     - ``pslverr``
+     - ``pslverr`` (section 8.1)
    * - Inconsistent site or service ranges
      - Scheduling order undefined. No cell is lost or duplicated, and every
        queued frame leaves once the configuration is consistent

@@ -64,26 +64,30 @@ The following table gives the timing of the packet path.
      - adm to qm
      - Valid and ready. adm presents at most one a slot. qm keeps
        ``enq_ready`` high whenever the previous request was at least two
-       cycles earlier.
+       cycles earlier. An enqueue and a pop presented in one cycle act pop
+       first.
    * - ``enq_note``
      - qm to sched
-     - One pulse per accepted enqueue, no earlier than the cycle in which the
-       queue's ``nonempty`` bit and head information show the frame.
+     - One pulse per accepted enqueue, in the cycle from which the queue's
+       ``nonempty`` bit and head information show the frame.
    * - ``nonempty``
      - qm to sched
      - A flop vector. An enqueue accepted in cycle *t* is shown from
-       *t* + 3 on. A pop presented in cycle *t* that empties its queue is
-       shown from *t* + 2 on.
+       *t* + 2 on, or from *t* + 3 on when a pop was presented in cycle *t*.
+       A pop presented in cycle *t* that empties its queue is shown from
+       *t* + 2 on.
    * - ``head_req``, ``head_rsp``
      - sched and qm
      - ``head_rsp`` answers in cycle *t* + 1 with the head length and the
        more-than-one bit of the eight queues of the service. It reflects every
        pop presented in cycle *t* - 4 or earlier and every enqueue already
-       shown in ``nonempty``.
+       shown in ``nonempty``. An empty queue reads length 0 and more-than-one
+       0.
    * - ``pop_req``
      - sched to qm
-     - At most one a slot, only for a queue that holds a frame after every
-       earlier pop. qm produces ``desc`` within eight cycles, in pop order.
+     - At most one a slot, and never in two consecutive cycles, only for a
+       queue that holds a frame after every earlier pop. qm presents its
+       ``desc`` exactly four cycles later, so descriptors follow pop order.
    * - ``desc``
      - qm to deq
      - Always accepted. sched counts per port and priority the descriptors and
@@ -107,12 +111,7 @@ The following table gives the timing of the packet path.
      - Flops of PORT_CTRL. adm tests the enable of an express frame's port at
        the decision, and sched tests it for port readiness.
 
-The queue manager adds these rules. An enqueue and a pop presented in one
-cycle act pop first. A pop is never presented in the cycle after another pop.
-``desc`` follows its pop by exactly four cycles. An enqueue shows in
-``nonempty`` two or three cycles after acceptance, with ``enq_note`` in the
-same cycle. A link read in the cycle of a write to the same cell returns the
-new link. ``head_rsp`` reads length 0 and more-than-one 0 for an empty queue.
+A link read in the cycle of a write to the same cell returns the new link.
 
 1.3 Shaping
 -----------
@@ -155,40 +154,53 @@ After ``rst_n`` each unit sweeps its RAM-held state and then raises
 ``init_done``, which stays high until the next reset. The top level ANDs these
 into ``core_ready``.
 
-2. Decisions on the second review
-=================================
+2. Where the rules are kept
+===========================
 
-The following rules were settled in the design and hold in every unit.
+Several rules of the specification span units. Each is enforced in one place,
+as given in the following table.
 
 .. list-table::
    :header-rows: 1
+   :widths: 30 20 50
 
-   * - Case
-     - Rule
-   * - Pause and queued descriptors
-     - Each port has one descriptor FIFO per egress priority, of depth
-       ``CFG.desc_depth``. Room is not an eligibility term. A port is ready
-       only while its unpaused priorities hold fewer than K descriptors, so a
-       commit always finds room. At the start of a frame deq takes the oldest
-       descriptor whose priority is not paused at that moment.
-   * - Two releases a slot
-     - deq never reads the last cell of a frame in the cycle after another
-       last-cell read.
-   * - Sync behind an unstarted jumbo
-     - A frame starts only when its first cell read is granted, which needs a
-       credit. The choice between express and scheduled frames, and the pause
-       test, are made at that grant.
-   * - DWRR and committed traffic
-     - A site or service DWRR deficit is charged only when the node was picked
-       in its excess state.
-   * - Express traffic and the port shaper
-     - At the start of an express frame its length plus overhead is charged to
-       the express cap bucket and to the port PIR bucket, which may go
-       negative. Express frames never wait for the port bucket.
-   * - Credits across a core reset
-     - Every port is disabled after reset. Enabling a port loads its credit
-       count with the configured limit. Returns on a disabled port are
-       ignored. Software flushes the MAC transmit FIFO before enabling.
+   * - Rule (specification section)
+     - Unit
+     - Mechanism
+   * - Room in the descriptor FIFOs is never an eligibility term (6.2, 6.3)
+     - sched
+     - Port readiness counts the descriptors and cells issued at commit and
+       returned by ``desc_pop``, per port and priority. An assertion checks
+       at every commit that the FIFO has room.
+   * - Pause applied again at frame start (5.3, 6.4)
+     - deq
+     - Each port keeps the priorities of its waiting descriptors in arrival
+       order. A frame start takes the oldest whose priority is not paused in
+       the registered pause vector.
+   * - One release a slot (4.6)
+     - deq
+     - The read grant holds back a last-cell read in the cycle after another
+       (``bqt_deq_cov_last_held_back``).
+   * - Frame start at the grant of the first cell read (5.3)
+     - deq
+     - The express or scheduled choice, the pause test and the express
+       charge are made in the grant cycle, which needs a credit.
+   * - Deficits charged only in the excess state (6.3)
+     - sched
+     - The commit charges a site or service deficit only when the pick
+       recorded its excess state.
+   * - Express frames charged to the port PIR bucket (7.2)
+     - shp
+     - ``xcharge`` takes the express cap and port PIR buckets in one update,
+       beside a scheduled charge of the same port.
+   * - Express entries and port shares (4.1, 4.7)
+     - adm
+     - The entry and the share are tested and reserved at the decision, and
+       ``xfree`` from deq returns the entry when the express frame starts.
+   * - Credits across a core reset (5.2, 9)
+     - deq
+     - PORT_CTRL resets with every port disabled. The write that sets enable
+       loads the credit count with the limit.
 
 3. Scheduler
 ============
