@@ -48,40 +48,122 @@ A test named ``top_<name>_<n>`` runs testbench test ``<name>`` with seed *n*.
 -------------
 
 The use cases of the requirements are exercised as given in the following
-table. Section 3 lists the cover points by name.
+table. Section 3 lists the cover points by name, and the runs of ``make long``
+are named by their Makefile entry.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 35 35
+   :widths: 30 40 30
 
    * - Use case
      - Tests
      - Cover points
    * - 1. Line rate with all 16 ports backlogged and 1,024 services active,
-       every port within 0.5%, 148.8 Mpps at 64 bytes
+       every port within 0.5% at any size from 64 to 9,216 bytes, 148.8 Mpps
+       at 64 bytes
      - ``top_line_rate_1`` and ``top_line_rate_6`` (four 25 Gb/s ports, 64
        bytes, two seeds), ``top_line_rate_2`` (16 ports, 65 bytes),
        ``top_line_rate_3`` (four 25 Gb/s ports, alternating 64 and 65 bytes
        and 9,216 bytes), ``top_line_rate_4`` (16 ports, 64 bytes, every
        service backlogged, service bound), ``top_line_rate_5`` (16 ports,
-       alternating 64 and 65 bytes), ``long`` (64, 65, 1,518, 9,216 and mixed
-       sizes on both port mixes, 200,000 cycles)
-     - DWRR turn ends, bank conflicts, shaper conformance
+       alternating 64 and 65 bytes). In ``make long``, 200,000-cycle windows:
+       ``line_rate`` and ``line_rate_mix16`` (64, 65 and alternating sizes on
+       four and on 16 ports), ``line_rate_large`` and
+       ``line_rate_mix16_large`` (1,518, 9,216 and mixed sizes on four and on
+       16 ports)
+     - DWRR turn ends, bank conflicts, shaper conformance changes
    * - 2. Sync that never waits: SOP to SOP within 120 cycles plus the frame
        in progress, timestamp unchanged, order kept
-     - ``top_express_1``, ``top_sync_jumbo_1``, ``top_sync_credit_1``,
-       ``top_express_cap_1``
+     - ``top_express_1``, ``top_sync_jumbo_1`` and ``top_sync_credit_1``
+       check the latency bound on every sync frame. The reference model
+       checks the timestamp and the order of every express frame in every
+       test. ``top_express_cap_1``, ``top_express_disabled_1``
      - Express against scheduled at frame start, express cap changes
    * - 3. No lossless drop with a 4 us upstream response while lossy classes
        overflow
-     - ``top_lossless_1``, ``top_admission_1``, ``top_stats_1``
+     - ``top_lossless_1`` (incast at 25, 10 and 1 Gb/s), ``top_admission_1``,
+       ``top_stats_1``, ``lossless`` in ``make long``
      - Admission outcomes, pool and headroom states, XOFF transitions
    * - 4. Shaped nodes within 1% or one frame over every 100 us window, DWRR
        shares within 2% of the fluid computation
-     - ``top_shaping_1``, ``top_dwrr_overdraft_1``, ``unit_shp``, ``long``
+     - ``top_shaping_1`` (windows, and shares at the queue, service and site
+       levels), ``top_dwrr_overdraft_1`` (quanta below the frame length),
+       ``top_sched_work_1`` (excess turns at 3:1), ``unit_shp``, ``shaping``
+       in ``make long``
      - Shaper conformance changes, DWRR turn ends
 
-2.2 Invariants
+2.2 Boundaries and units
+------------------------
+
+The block boundaries and the units of the requirements are exercised as given
+in the following table. The testbench checks the AXI4-Stream rules at both
+streams and the credit limit at every MAC FIFO in every top-level test, so
+those checks are not repeated per row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Ingress fields in ``tuser`` (queue ID, port, priority, color, 80-bit
+       timestamp), with random values in the bits of non-SOP beats
+     - Every top-level test, ``top_random_1`` and ``top_random_2`` (``tuser``
+       noise)
+     - Admission outcomes per color
+   * - Egress with ``tdest``, per-port credits and any ``m_axis_tready``
+       pattern
+     - Every top-level test, ``top_random_1``, ``top_random_2`` (20% of
+       cycles without ``m_axis_tready``), ``top_credits_1`` (limits 1, 2, 32
+       and 255, return bursts)
+     - None
+   * - Received PFC pause, 8 bits per port
+     - ``top_pause_1``, ``top_pause_queued_1``, ``top_pause_toggle_1``
+     - Pause transitions
+   * - Outgoing XOFF, 8 bits per ingress port
+     - ``top_lossless_1``, ``top_admission_1``
+     - XOFF transitions
+   * - APB4 registers and statistics
+     - ``top_table_edges_1`` (first and last entry of every table and the
+       words beside it), ``top_stats_1``, ``top_errors_1``
+     - None
+   * - Admission: dynamic thresholds, color-aware WRED
+     - ``top_admission_1`` (three alpha codes, WRED per color, the LFSR),
+       ``top_stats_1``
+     - Admission outcomes, admission outcomes per color
+   * - Admission: lossless accounting, headroom, XOFF
+     - ``top_lossless_1``, ``top_admission_1``
+     - Enqueue pool, pool and headroom states, XOFF transitions
+   * - Cell allocator: per-bank free lists, each write to a bank not being
+       read
+     - ``unit_calloc``, ``unit_calloc_small``, ``formal``, every top-level
+       test
+     - Bank conflicts
+   * - Cell buffer: eight banks of 2,048 by 512 bits with crossbars
+     - Every top-level test, ``unit_ram``
+     - Bank conflicts
+   * - Queue manager: packet and cell lists, head, tail and length of 8,192
+       queues
+     - ``unit_qm``, ``unit_qm_full``, ``formal``, every top-level test
+     - None
+   * - Scheduler: per-level pipeline, eligibility bitmaps, strict priority,
+       DWRR, pause masking
+     - ``top_shaping_1``, ``top_dwrr_overdraft_1``, ``top_sched_work_1``,
+       ``top_vmiss_1``, ``top_topology_1``, ``top_pause_1``,
+       ``top_pause_toggle_1``, ``top_line_rate_4``
+     - DWRR turn ends
+   * - Shaper: 1,296 dual-rate buckets from 64 kb/s to 100 Gb/s refreshed
+       round robin, express rate caps
+     - ``unit_shp`` (rates from 64 kb/s, same-word refresh and charge),
+       ``top_shaping_1``, ``top_express_cap_1``
+     - Shaper conformance changes
+   * - Dequeue: reassembly, 16 express queues, port credits, port enable
+     - Every top-level test, ``top_credits_1``, ``top_disable_1``,
+       ``top_express_full_1``, ``top_release_burst_1``
+     - Express against scheduled at frame start
+
+2.3 Invariants
 --------------
 
 The invariants of the requirements are checked as given in the following
@@ -95,8 +177,9 @@ table.
      - Check
      - Tests
    * - Free plus used cells equal 16,384, no cell allocated twice
-     - Allocator assertions on every cycle (conservation, ownership bitmap),
-       FREE_CELLS and pool registers after every drain, the allocator proof
+     - Allocator assertions on every cycle (``bqt_calloc_conservation``,
+       ``bqt_calloc_free_allocated``), FREE_CELLS and pool registers after
+       every drain, the allocator proof
      - Every test, ``formal``
    * - Every admitted frame leaves exactly once, in queue order
      - The model matches each egress frame to its queue and position and
@@ -108,7 +191,7 @@ table.
        headroom high-water is compared with R
      - ``top_lossless_1``, ``top_admission_1``
 
-2.3 Corner cases
+2.4 Corner cases
 ----------------
 
 The corner cases of the requirements are exercised as given in the following
@@ -132,13 +215,14 @@ table.
      - ``top_sync_jumbo_1``
      - ``bqt_deq_cov_express_over_scheduled``
    * - Alternating 64- and 65-byte frames
-     - ``top_line_rate_3``, ``top_line_rate_5``
+     - ``top_line_rate_3``, ``top_line_rate_5``, ``line_rate`` and
+       ``line_rate_mix16`` in ``make long``
      - Bank conflicts
    * - PFC pause on a port with every queue under it backlogged
-     - ``top_pause_1``, ``top_pause_queued_1``
+     - ``top_pause_1``, ``top_pause_queued_1``, ``top_pause_toggle_1``
      - Pause transitions
 
-2.4 Resets
+2.5 Resets
 ----------
 
 Each reset is applied alone, under traffic, with an access in the first cycle
@@ -168,7 +252,7 @@ after it ends, as given in the following table.
      - ``top_resets_1``, ``top_credits_1``, ``top_reset_domains_1``
      - None
 
-2.5 Errors
+2.6 Errors
 ----------
 
 The errors of the specification are provoked as given in the following table.
@@ -188,6 +272,10 @@ The errors of the specification are provoked as given in the following table.
      - ``top_admission_1``, ``top_stats_1``, ``top_express_full_1``,
        ``top_random_1``
      - Admission outcomes, admission outcomes per color
+   * - Express port disabled (reason 9) and express share (reason 10)
+     - ``top_express_disabled_1``, ``top_express_full_1``, ``top_stats_1``
+       (reason 9)
+     - None (section 3.1)
    * - Oversize frames, bad ``tkeep``, null last beat, one-beat null frame
      - ``top_errors_1``, ``top_cut_rule_1``
      - None
@@ -195,16 +283,85 @@ The errors of the specification are provoked as given in the following table.
      - ``top_credits_1``
      - None
    * - Unmapped and read-only addresses, core access during reset or sweep
-     - ``top_errors_1``, ``top_reset_domains_1``
+     - ``top_errors_1``, ``top_table_edges_1``, ``top_reset_domains_1``
      - None
    * - Inconsistent site or service ranges during a move
      - ``top_topology_1``
      - DWRR turn ends
 
-2.6 Further features
+2.7 Concurrent operations
+-------------------------
+
+The concurrent cases of the specification's section 10 are exercised as given
+in the following table. A case whose row names no test is a gap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Tests and checks
+   * - Enqueue and pop of one queue in adjacent slots
+     - ``unit_qm``, ``unit_qm_full`` (every offset from 0 to 8 cycles), the
+       list proofs of ``formal``
+   * - Release and admission decision, release and charge in one cycle
+     - ``top_admission_1``, ``top_lossless_1``. The model accepts either
+       outcome of a release in the window. Cover point
+       ``bqt_adm_cov_charge_and_release``
+   * - Two express decisions for a port's last entry
+     - ``top_express_full_1``. Cover point ``bqt_adm_cov_express_entries_full``
+   * - Cell write and cell read of one bank
+     - ``unit_calloc``, every top-level test with the assertions
+       ``bqt_calloc_offer_not_read_bank`` and ``bqt_cbuf_bank_conflict``.
+       Bank conflicts cover points
+   * - APB access to a RAM-held table under traffic
+     - ``top_stats_1`` (per-queue counters), ``top_topology_1`` (service
+       table). The access bound is checked by
+       the assertions ``bqt_bridge_bound``, ``bqt_sched_csr_bounded`` and
+       ``bqt_shp_csr_bound`` in every test
+   * - Shaper refresh and charge of one bucket
+     - ``unit_shp`` (all 64 offsets), ``top_shaping_1``, and the assertion
+       ``bqt_shp_bank_no_lost_update``
+   * - Scheduled and express charge of one port PIR bucket in one cycle
+     - ``unit_shp`` drives both kinds of charge at random. No cover point
+       counts the same-cycle case, so it is a gap
+   * - Rate or burst write under traffic
+     - ``top_shaping_1``, ``top_topology_1``
+   * - OVERHEAD write and a charge
+     - None. Gap
+   * - Hardware update and APB read of one statistic
+     - ``top_stats_1`` (reads low then high while counting)
+   * - LFSR write and a decision, HEADROOM_HWM write and a headroom change,
+       CREDIT_ERR write and a credit error in one cycle
+     - ``top_admission_1`` (LFSR) and ``top_credits_1`` (CREDIT_ERR) with
+       ingress idle. The races themselves are a gap
+   * - Configuration write and a decision
+     - None under traffic. Gap (section 5)
+   * - Length limit write during a frame
+     - None. Gap
+   * - Topology, quantum or PRIO_MAP write under traffic
+     - ``top_topology_1`` (topology). Quantum and PRIO_MAP writes under
+       traffic are a gap
+   * - ``pfc_pause`` change and frame start, and a scheduling decision
+     - ``top_pause_queued_1``, ``top_pause_toggle_1`` (every offset from 0
+       to 39 cycles, 0 to 95 in ``make long``) with the assertions
+       ``bqt_sched_commit_fifo_room`` and ``bqt_sched_pop_not_paused``
+   * - Express and scheduled frame at one port's frame start
+     - ``top_sync_jumbo_1``, ``top_express_cap_1``. Cover points
+       ``bqt_deq_cov_express_over_scheduled`` and
+       ``_scheduled_beside_capped_express``
+   * - ``credit_return`` and a beat read in one cycle, enable write and
+       returns, lower limit on an enabled port
+     - ``top_credits_1`` (traffic with returns, returns to a disabled port
+       before its enable). Nothing counts a return and a read in one cycle,
+       and a lower limit on an enabled port is a gap
+
+2.8 Further features
 --------------------
 
 The features below are exercised by the tests given in the following table.
+The cases of the design review name their tests in the Bequia-TM Design
+Review.
 
 .. list-table::
    :header-rows: 1
@@ -214,12 +371,20 @@ The features below are exercised by the tests given in the following table.
      - Tests
    * - Pause applied again at frame start to descriptors already waiting
      - ``top_pause_queued_1``
+   * - Pause released or pulsed at every offset around a decision of a port
+       without credit, with the assertion that a commit never finds its FIFO
+       full
+     - ``top_pause_toggle_1``, ``pause_toggle`` in ``make long``
    * - Releases at most one a slot, under a burst of 16 ports
      - ``top_release_burst_1``
    * - Frame start only at the grant of its first cell read
      - ``top_sync_credit_1``
-   * - Express entries and pool under back-to-back one-beat frames
+   * - Express entries, pool and port share under back-to-back one-beat
+       frames
      - ``top_express_full_1``
+   * - Express frames for disabled ports dropped, and a port disabled with
+       sync frames waiting, beside enabled ports without sync drops
+     - ``top_express_disabled_1``
    * - Statistics read while counting, low then high word
      - ``top_stats_1``
    * - A port disabled in the middle of a frame
@@ -266,7 +431,7 @@ cycles. The points are listed in the following table.
      - Event
    * - Admission outcomes
      - ``bqt_cov_admission`` bins ``admitted``, ``admitted_express`` and one
-       per drop reason 1 to 8
+       per drop reason 1 to 8. Reasons 9 and 10 have no bin (section 5)
      - One sample per admission decision
    * - Admission outcomes per color
      - ``bqt_cov_admission_color``, cross of the four colors with admitted
@@ -365,8 +530,8 @@ measured code.
 5. Gaps
 =======
 
-The following cases of the requirements and the design review have no test
-that runs today.
+The following cases of the requirements, the specification and the design
+review have no test that runs today, or a check weaker than the case needs.
 
 .. list-table::
    :header-rows: 1
@@ -374,9 +539,49 @@ that runs today.
 
    * - Case
      - Status
-   * - Configuration writes racing admission decisions
+   * - Configuration writes racing admission decisions (QCFG, LOSSLESS, pool
+       limits, thresholds, WRED, PORT_CTRL enable), and length-limit writes
+       during a frame
      - Not checked. Tests keep ingress idle around such writes, because the
        model applies a write when its APB access ends
+   * - OVERHEAD, quantum and PRIO_MAP writes under traffic
+     - Not tested. Only topology writes run under traffic
+   * - LFSR write against a decision's step, HEADROOM_HWM write against a
+       headroom change, CREDIT_ERR write against a credit error in the same
+       cycle
+     - Each register is written and read with the block idle. The races are
+       not provoked
+   * - A lower credit limit written to an enabled port, and a credit return
+       beside a beat read in one cycle
+     - Not tested as such, and no cover point counts the same-cycle case
+   * - Scheduled and express charge of one port PIR bucket in one cycle
+     - ``unit_shp`` drives both at random, but no cover point shows that the
+       same-cycle case was hit
+   * - Express share cases of the specification's section 4.7: a port
+       disabled between a frame's decision and its last beat, and
+       EXPRESS_LIMIT or EXPRESS_MAX_LEN written under express traffic
+     - Not tested. ``top_express_disabled_1`` covers a port disabled with
+       frames waiting and enabled again
+   * - Admission cover points of reasons 9 and 10
+     - ``bqt_cov_admission`` has no bin for reasons 9 and 10. The testbench
+       codes an admitted express frame as 9, the same value as a reason-9
+       drop, so such a drop is counted in the ``admitted_express`` bin. The
+       testbench needs its own code for admitted express frames and bins for
+       both reasons
+   * - Ingress ``s_axis_tready`` at 148.8 Mpps
+     - ``top_line_rate_1`` shows 148.81 Mpps with no drop, but no test checks
+       ``s_axis_tready`` slot by slot
+   * - Service bound above 65 bytes
+     - Checked at 64 and 65 bytes only, because at 1,518 bytes and above the
+       buffer cannot hold a frame for every service at once
+   * - Full-length line rate at every size on both port mixes
+     - ``line_rate_mix16_large`` (1,518, 9,216 and mixed sizes on 16 ports)
+       has no recorded result. The alternating point of
+       ``line_rate_mix16`` has not completed and the mixed point of
+       ``line_rate_large`` has not run
+   * - PRIO_MAP written while frames of a changed queue wait
+     - No test. The specification asks software to avoid it and states the
+       reorder
    * - Gate-level simulation
      - ``make gate-reset`` takes the synthesized top at the layout
        configuration out of reset from unknown state. The full-size netlist
