@@ -12,7 +12,8 @@ section 1.2, and a reading of the RTL against the specification added those
 of section 1.3. The change of the scheduler's port readiness was reviewed in
 the same way by a reviewer who had no part in it, which added the cases of
 section 1.4. Each finding below names its fix and the test or run that covers
-it. Test names are those of ``make test``.
+it. Test names are those of the Makefile's test lists, and a run of
+``make long`` is named with that target.
 
 1.1 First review
 ----------------
@@ -77,7 +78,8 @@ The findings of the first review are listed in the following table.
      - High
      - A charge in flight is merged into the refresh of its word or bypassed.
      - ``unit_shp`` (same-word refresh and charge at all 64 offsets) and
-       ``top_shaping_1`` (known failure on its DWRR shares)
+       ``top_shaping_1`` (a known failure on some 100 us windows, with every
+       DWRR share within 2%)
    * - 7
      - Two one-beat express frames one slot apart both saw the last free
        express entry, and pools could overshoot while cells waited in the skid
@@ -173,7 +175,7 @@ The cases of the second reading are listed in the following table.
      - Medium
      - Ports are disabled after reset, enabling loads the limit, and the MAC
        FIFO is flushed before enabling.
-     - ``top_resets_1``, ``top_credits_1``
+     - ``top_resets_1``, ``top_credits_1``, ``top_reset_domains_1``
 
 1.3 RTL reading
 ---------------
@@ -208,8 +210,9 @@ the following table.
      - The shaper's port stage chained the overhead lookup, the charge sums
        and the bucket update in one cycle and missed the clock by 11 ps.
      - Low
-     - Listed in the known issues.
-     - ``make synth``
+     - The port charges are taken per port, and the bucket update is split
+       from the sums over two stages.
+     - ``make synth`` (the shaper's worst slack is positive)
    * - 21
      - A PRIO_MAP write while a queue has frames waiting in a paused FIFO can
        reorder that queue.
@@ -252,8 +255,10 @@ of that change are listed in the following table.
      - The pause vector is sampled at stage P and travels with the decision.
        Stages S, V and Q mask with that sample.
      - ``top_pause_toggle_1`` (pause released or pulsed at every offset from
-       0 to 39 cycles with the port out of credit, in three placements),
-       with the assertion that a commit never finds its FIFO full
+       0 to 39 cycles with the port out of credit, in three placements) and
+       the ``pause_toggle`` run of ``make long`` (0 to 95 cycles), with the
+       assertion that a commit never finds its FIFO full
+       (``bqt_sched_commit_fifo_room``)
    * - 24
      - With an 8-cycle loop a port's next P falls in the slot of its previous
        commit. Waiting for the commit makes the loop 10 cycles (36.0 Mpps
@@ -266,6 +271,7 @@ of that change are listed in the following table.
        count, port PIR charge and post-pop work bits, so no bypass is needed.
      - ``top_line_rate_1`` and ``top_line_rate_4`` measure the rate, with the
        assertions that a commit never finds its FIFO full or its port at K
+       (``bqt_sched_commit_fifo_room``, ``bqt_sched_commit_below_limit``)
    * - 25
      - A queue waits in a paused FIFO of priority 3. Software maps its index
        to priority 0, and its next frame is committed to the priority-0 FIFO
@@ -284,3 +290,12 @@ of that change are listed in the following table.
        holds at most its own share of the express pool.
      - ``top_express_disabled_1`` (sync traffic to seven disabled ports beside
        enabled ports, then a port disabled with sync frames waiting)
+   * - 27
+     - Urgency judged by a frame count makes every ready port urgent when K
+       is small, so the port pick becomes plain round robin and a 25 Gb/s
+       port of 65-byte frames waits for slots behind slower ports.
+     - Unrated
+     - A port is urgent when its waiting cells would be sent in fewer than H
+       cycles at its measured credit rate.
+     - ``top_line_rate_2`` and ``top_line_rate_5`` (16 ports of 1, 10 and 25
+       Gb/s at 65 bytes and alternating sizes, every port within 0.5%)
