@@ -579,6 +579,9 @@ review have no test that runs today, or a check weaker than the case needs.
        has no recorded result. The alternating point of
        ``line_rate_mix16`` has not completed and the mixed point of
        ``line_rate_large`` has not run
+   * - Post-reset sweep within 8,400 cycles
+     - Not measured. The testbench polls STATUS until ready is set, with a
+       limit of 6,000 reads that is far above the bound
    * - PRIO_MAP written while frames of a changed queue wait
      - No test. The specification asks software to avoid it and states the
        reorder
