@@ -461,9 +461,12 @@ Every port is disabled after reset. Writing PORT_CTRL with enable set, when it
 was clear, loads the credit count with the limit. Returns on a disabled port
 are ignored, except while a frame started before the disable is still being
 read, so that the frame can finish. Disabling a port leaves its credit count
-as it is. Software must flush the port's MAC transmit FIFO, including any
-partial frame, before it enables the port. A disabled port starts no frame, and
-a frame already started finishes.
+as it is. A disabled port starts no frame, and a frame already started
+finishes. Software must flush the port's MAC transmit FIFO, including any
+partial frame, before it enables the port, and must not enable it before the
+last cell of that started frame was read (TX_FRAMES[p] has counted it),
+because the enable write loads the count while later beats still take
+credits.
 
 5.3 Frame start and express frames
 ----------------------------------
@@ -892,7 +895,7 @@ pair index i is defined in section 4.2.
      - XOFF_COUNT[i]
      - RO
      - 0
-     - XOFF assertions
+     - XOFF assertions, 32 bits, wraps
    * - 0x0304 + 8i
      - HEADROOM_HWM[i]
      - RW
@@ -975,7 +978,7 @@ service its matching parent.
      - VMISS
      - RO
      - 0
-     - Decisions lost to a stale site vector
+     - Decisions lost to a stale site vector, 32 bits, wraps
    * - 0x0040 + 4p
      - PORT_SITES[p]
      - RW
