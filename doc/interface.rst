@@ -463,9 +463,9 @@ are ignored, except while a frame started before the disable is still being
 read, so that the frame can finish. Disabling a port leaves its credit count
 as it is. A disabled port starts no frame, and a frame already started
 finishes. Software must flush the port's MAC transmit FIFO, including any
-partial frame, before it enables the port. It must wait until the last cell
-of a frame started before the disable was read (TX_FRAMES[p] has counted
-it), because beats of that frame enter the MAC FIFO until then.
+partial frame, before it enables the port. The flush must follow the last
+beat of a frame started before the disable, because beats of that frame
+still leave on egress after the disable.
 
 5.3 Frame start and express frames
 ----------------------------------
