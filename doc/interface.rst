@@ -288,9 +288,9 @@ entry. N, E[p] and S are defined in section 4.7.
 
 The shared, headroom and express pools and the per-pair counts are charged one
 cell for each kept beat of an admitted frame as the beat is accepted. The pair
-index is i = 2 x in_port + c, where c is the lossless class (0 or 1). A lossless frame in the shared pool adds to its
-pair's shared count, and a frame in the headroom pool to its pair's headroom
-count.
+index is i = 2 x in_port + c, where c is the lossless class (0 or 1). A
+lossless frame in the shared pool adds to its pair's shared count, and a frame
+in the headroom pool to its pair's headroom count.
 
 Each regular queue has a cell count, which is charged with the frame's cells
 when its last beat is accepted. A decision sees the count of every earlier frame
@@ -348,10 +348,10 @@ Each pair has an XOFF state. XOFF is asserted when the pair's shared count
 reaches XOFF_THRESH or its headroom count is above zero. It is released when
 the shared count is at or below XON_THRESH and the headroom count is zero.
 XOFF_THRESH must be above XON_THRESH. The bits of a class that is not enabled
-stay low. The state drives ``pfc_xoff`` bit (in_port, prio of class c). The output changes
-within 10 cycles of the accepted beat or release that crosses the threshold.
-When both classes name one priority, class 0 admits the frames and the output
-bit is asserted while either pair is in XOFF.
+stay low. The state drives ``pfc_xoff`` bit (in_port, prio of class c). The
+output changes within 10 cycles of the accepted beat or release that crosses
+the threshold. When both classes name one priority, class 0 admits the frames
+and the output bit is asserted while either pair is in XOFF.
 
 The headroom reserve R of a pair, in cells, must cover the upstream response
 time T (up to 4 us) and the XOFF latency L (10 cycles, 27.8 ns):
@@ -580,9 +580,10 @@ A port is ready when all of the following hold:
   than K, and hold fewer than L cells.
 
 The test sees the port's previous decision as done, with its descriptor
-waiting, its charge taken from the port PIR bucket and its queue popped. Because a priority that is not paused holds fewer than K descriptors
-when a decision starts and only that decision can add to it, a commit always
-finds room in its FIFO. A commit that finds its FIFO full is a design error.
+waiting, its charge taken from the port PIR bucket and its queue popped.
+Because a priority that is not paused holds fewer than K descriptors when a
+decision starts and only that decision can add to it, a commit always finds
+room in its FIFO. A commit that finds its FIFO full is a design error.
 
 The rate r of a port is the number of ``credit_return`` pulses it received in
 the latest complete window of W cycles (windows start at the end of the reset
@@ -666,11 +667,11 @@ between the two frames of v, and every other site of p takes at most T turns
 in that time.
 
 The bound holds while no site or service of the port has a CIR rate, no PIR
-bucket among them is negative, and the priority of the service is not
-paused. After reset, and after a quantum write until the node's next turn
-ends or the node becomes empty, the deficit the node holds (section 6.3)
-takes the place of Q in the sums for that node. With 16 sites a port, four services a site and every quantum and M
-at 64 bytes, B is 381 + 7 x 15 x 127 = 13,716 bytes.
+bucket among them is negative, and the priority of the service is not paused.
+After reset, and after a quantum write until the node's next turn ends or the
+node becomes empty, the deficit the node holds (section 6.3) takes the place of
+Q in the sums for that node. With 16 sites a port, four services a site and
+every quantum and M at 64 bytes, B is 381 + 7 x 15 x 127 = 13,716 bytes.
 
 7. Shaping
 ==========
@@ -703,8 +704,8 @@ port bucket.
 ------------
 
 With refresh period P, a backlogged node shaped at rate r sends within one
-maximum frame plus 2 x r x P bytes of its rate over any window. A maximum
-frame here is the largest PORT_MAX_LEN in use plus the port's OVERHEAD. For a service
+maximum frame plus 2 x r x P bytes of its rate over any window. A maximum frame
+here is the largest PORT_MAX_LEN in use plus the port's OVERHEAD. For a service
 at 10 Gb/s that is one frame plus 444 bytes.
 
 8. Registers
