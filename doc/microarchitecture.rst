@@ -150,9 +150,20 @@ request first appears. Each unit answers within 64 cycles under any traffic.
 Flop registers answer in the next cycle. Tables in RAM wait for a spare access
 slot of the unit.
 
-After ``rst_n`` each unit sweeps its RAM-held state and then raises
-``init_done``, which stays high until the next reset. The top level ANDs these
-into ``core_ready``.
+1.5 Top level
+-------------
+
+Each reset input passes through a two-stage synchronizer (``bqt_reset_sync``)
+in its own domain, so assertion is asynchronous and release is synchronous.
+After the core reset each unit sweeps its RAM-held state and then raises
+``init_done``, which stays high until the next reset. The top level registers
+the AND of these as ``core_ready``. bqt_regs carries it to STATUS.ready, and
+bqt_adm keeps ``s_axis_tready`` low until it is set.
+
+``pfc_pause`` is registered once at the top level, and both sched and deq use
+that copy, so the two units never see different pause vectors in one cycle.
+``credit_return`` goes to deq for the credit counts and to sched for the port
+rates without a register.
 
 2. Where the rules are kept
 ===========================
