@@ -39,7 +39,10 @@ make targets that run them.
      - Every unit and top-level test of ``make test`` under Verilator, with
        line, branch and cover-point counts
 
-A test named ``top_<name>_<n>`` runs testbench test ``<name>`` with seed *n*.
+Each top-level test in the Makefile names a testbench test, a seed and its
+arguments. Most are named ``top_<name>_<seed>``, but ``top_line_rate_6`` runs
+``line_rate`` with seed 2, ``top_random_<n>`` runs ``random_traffic`` and
+``top_disable_1`` runs ``disable_mid_frame``.
 
 2. Features and tests
 =====================
