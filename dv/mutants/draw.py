@@ -458,21 +458,45 @@ def apportion(total, weights):
     return counts
 
 
-def design_files(root):
+def design_files(root, packages=False):
     files = []
     with open(os.path.join(root, "rtl", "bqt_top.f")) as handle:
         for entry in handle:
             entry = entry.strip()
-            if entry and not entry.startswith(("+", "-", "#", "//")) and not entry.endswith("_pkg.sv"):
-                files.append(os.path.join("rtl", entry))
+            if not entry or entry.startswith(("+", "-", "#", "//")):
+                continue
+            if entry.endswith("_pkg.sv") and not packages:
+                continue
+            files.append(os.path.join("rtl", entry))
     return files
 
 
-def candidates(root):
+def changed_lines(root, since, path):
+    """Numbers of the lines of a file that were added or changed after a commit."""
+    result = subprocess.run(
+        ["git", "-C", root, "diff", "--no-color", "--no-ext-diff", "-U0", "-M", since, "--", path],
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        first = int(match.group(1))
+        count = 1 if match.group(2) is None else int(match.group(2))
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def candidates(root, packages=False, exclude=(), files=(), since=None):
     found = []
-    for path in design_files(root):
+    for path in design_files(root, packages):
         unit = path.split("/")[1]
+        if unit in exclude or (files and path not in files):
+            continue
+        fresh = changed_lines(root, since, path) if since else None
         for number, text, statement in scan_file(os.path.join(root, path)):
+            if fresh is not None and number not in fresh:
+                continue
             applicable = [name for name in OPERATORS if apply_operator(name, text, statement["regions"], statement)]
             if applicable:
                 found.append(
@@ -505,10 +529,21 @@ def read_table(path):
     return rows
 
 
-def draw(root, count, seed, existing):
-    pool = candidates(root)
+def code_of(text):
+    return re.sub(r"\s+", "", strip_comment(text))
+
+
+def draw(root, count, seed, existing, **scope):
+    pool = candidates(root, **scope)
+
+    # Lines move as the design changes, so a drawn line is also known by its text
     taken = {(row["file"], row["line"]) for row in existing}
-    pool = [item for item in pool if (item["file"], str(item["line"])) not in taken]
+    taken_text = {(row["file"], code_of(row["old"])) for row in existing}
+    pool = [
+        item
+        for item in pool
+        if (item["file"], str(item["line"])) not in taken and (item["file"], code_of(item["text"])) not in taken_text
+    ]
 
     # Units weigh by their count of lines that can take a fault
     sizes = {}
@@ -546,7 +581,21 @@ def draw(root, count, seed, existing):
     return picked, sizes
 
 
-def write_rows(path, rows, seed, fresh):
+def scope_text(scope):
+    """Comment line that records where a later draw took its lines from."""
+    parts = []
+    if scope["files"]:
+        parts.append("from " + ", ".join(scope["files"]) + " only")
+    if scope["since"]:
+        parts.append(f"from lines added or changed after commit {scope['since']}")
+    if scope["packages"]:
+        parts.append("with the packages' functions")
+    if scope["exclude"]:
+        parts.append("without " + " and ".join(f"rtl/{unit}" for unit in scope["exclude"]))
+    return "# drawn " + ", ".join(parts) + "\n" if parts else ""
+
+
+def write_rows(path, rows, seed, fresh, scope=None):
     with open(path, "a" if not fresh else "w") as handle:
         if fresh:
             handle.write(
@@ -569,6 +618,8 @@ def write_rows(path, rows, seed, fresh):
             )
             handle.write("\t".join(TABLE_COLUMNS) + "\n")
         handle.write(f"# draw with seed {seed}: {len(rows)} rows\n")
+        if scope:
+            handle.write(scope_text(scope))
         for row in rows:
             handle.write("\t".join(str(row[column]) for column in TABLE_COLUMNS) + "\n")
 
@@ -581,10 +632,20 @@ def main():
     parser.add_argument("--seed", default="1")
     parser.add_argument("--add", action="store_true", help="append a later draw to the table")
     parser.add_argument("--list", action="store_true", help="print the candidate lines only")
+    parser.add_argument("--packages", action="store_true", help="draw from the packages' functions too")
+    parser.add_argument("--exclude", action="append", default=[], metavar="UNIT", help="leave a unit out")
+    parser.add_argument("--file", action="append", default=[], metavar="PATH", help="draw from this file only")
+    parser.add_argument("--since", metavar="COMMIT", help="draw only lines added or changed after a commit")
     arguments = parser.parse_args()
+    scope = {
+        "packages": arguments.packages,
+        "exclude": arguments.exclude,
+        "files": arguments.file,
+        "since": arguments.since,
+    }
 
     if arguments.list:
-        for item in candidates(arguments.root):
+        for item in candidates(arguments.root, **scope):
             print(f"{item['class']:8} {item['file']}:{item['line']:<5} {','.join(item['operators']):40} "
                   f"{item['text'].strip()}")
         return 0
@@ -594,7 +655,7 @@ def main():
     if existing and not arguments.add:
         sys.exit(f"{arguments.table} already holds a draw; use --add with a new seed for more rows")
 
-    picked, sizes = draw(arguments.root, arguments.count, arguments.seed, existing)
+    picked, sizes = draw(arguments.root, arguments.count, arguments.seed, existing, **scope)
 
     # Ids follow the draws, so a removed row's id is never given again
     drawn = 0
@@ -625,7 +686,7 @@ def main():
                 "waiver": "",
             }
         )
-    write_rows(table, rows, arguments.seed, fresh=not existing)
+    write_rows(table, rows, arguments.seed, fresh=not existing, scope=scope)
 
     for unit in sorted(sizes):
         drawn = [row for row in rows if row["unit"] == unit]
