@@ -72,6 +72,8 @@ LONG_line_rate_large := line_rate 1 +LR_SIZES=1518,9216,mixed +LR_MIXES=quad
 LONG_line_rate_mix16 := line_rate 1 +LR_SIZES=64,65,alternate +LR_MIXES=mix16
 LONG_line_rate_mix16_large := line_rate 1 +LR_SIZES=1518,9216,mixed +LR_MIXES=mix16
 LONG_pause_toggle := pause_toggle 1 +TOGGLE_FIRST=0 +TOGGLE_LAST=95
+LONG_line_rate_mix16_alternate := line_rate 1 +LR_SIZES=alternate +LR_MIXES=mix16
+LONG_line_rate_large_mixed := line_rate 1 +LR_SIZES=mixed +LR_MIXES=quad
 
 # Tests that fail today and are listed in the known issues
 KNOWN_FAIL        := top_shaping_1
