@@ -71,6 +71,9 @@
 #define XOFF_BITS        (MAX_PORTS * 8)
 #define XEVENT_SIZE      (1 << 15)
 #define DEFER_SIZE       64
+#define RACE_SIZE        16
+#define RACE_STORES      2
+#define RACE_COMBOS      64
 
 #define DEFER_COUNT      0
 #define DEFER_HWM        1
@@ -161,6 +164,18 @@ typedef struct {
   int     updates_avg;
   int64_t avg;
 } verdict_t;
+
+// One configuration write in flight: the store holds after, and decisions
+// from start - DECISION_WINDOW to end may still have used before
+typedef struct {
+  uint32_t *store;
+  uint32_t  before;
+  uint32_t  after;
+  uint64_t  start;
+  uint64_t  end;
+  int       ended;
+  int       settled;
+} race_t;
 
 typedef struct {
   int      active;
@@ -336,6 +351,13 @@ static uint64_t   model_now;
 static int        snapshot_addr = -1;
 static uint64_t   snapshot_low;
 static int64_t    range_reads;
+
+static race_t     races[RACE_SIZE];
+static int        race_len;
+static int64_t    race_decisions;
+static int64_t    race_split;
+static int64_t    race_old;
+static int64_t    race_new;
 
 static char     messages[MSG_SIZE][MSG_LEN];
 static int      msg_head;
@@ -792,6 +814,7 @@ static uint64_t stat_value(int kind, int index);
 static uint64_t stat_possible(int kind, int index);
 static void     xoff_config_write(uint32_t addr);
 static void     defer(int kind, int pair, int value, int low);
+static void     race_forget(uint32_t *store);
 
 // Counter widths, so that a read can be matched modulo the width
 static uint64_t stat_mask(int kind)
@@ -820,6 +843,7 @@ int bqt_model_reg_write(int addr, int data)
       if (window == 0x1) {
         xoff_config_write((uint32_t)addr);
       }
+      race_forget(d.store);
       *d.store = value & d.mask;
       if (window == 0x3) {
         topology_dirty = 1;
@@ -1711,6 +1735,297 @@ static void lfsr_step(void)
   cfg.lfsr = (cfg.lfsr >> 1) ^ ((cfg.lfsr & 1) ? 0x80200003u : 0u);
 }
 
+// Whether the DUT outcome is one that a pair of verdicts allows: 1 when it
+// is, 0 when it is not, -1 when the pool must wait for the enqueue report
+static int outcome_allowed(const verdict_t *vh, const verdict_t *vl, int accepted, int reason,
+                           int *pool)
+{
+  int dut_rank;
+
+  *pool = POOL_NONE;
+  if (vh->reason == vl->reason && vh->pool == vl->pool) {
+    int model_accept = vh->reason == DROP_NONE;
+    if (model_accept != accepted || (!accepted && reason != vh->reason)) return 0;
+    if (accepted) *pool = vh->pool;
+    return 1;
+  }
+  dut_rank = rank_of(vh->path, accepted, reason, POOL_NONE);
+  if (accepted && vh->path == 2) {
+    if (vh->rank <= 1 && vl->rank >= 2) {
+      if (hints_received <= regular_admitted) return -1;
+      *pool = hint_pool[regular_admitted % HINT_SIZE];
+    } else {
+      *pool = vl->rank >= 2 ? POOL_SHARED : POOL_HEADROOM;
+    }
+    dut_rank = rank_of(2, 1, 0, *pool);
+  } else if (accepted) {
+    *pool = vh->path == 1 ? POOL_EXPRESS : POOL_SHARED;
+  }
+  return dut_rank >= vh->rank && dut_rank <= vl->rank;
+}
+
+// ============================================================================
+// Configuration writes racing decisions
+// ============================================================================
+
+// Only the queue's QCFG and SHARED_LIMIT are tracked, because judge reads
+// no other raced register
+static int race_touches(const race_t *r, const frame_t *f)
+{
+  if (r->store == &cfg.shared_limit) return 1;
+  return !f->express && f->qid < MAX_QUEUES && r->store == &cfg.qcfg[f->qid];
+}
+
+static void race_forget(uint32_t *store)
+{
+  int i;
+  int kept = 0;
+
+  for (i = 0; i < race_len; i++) {
+    if (races[i].store != store) races[kept++] = races[i];
+  }
+  race_len = kept;
+}
+
+// Values a store may have held for a decision of a frame whose SOP was at
+// sop: versions low to high, where version 0 is the value before the
+// store's first write in the table and version k the value after its k-th
+static int race_versions(uint32_t *store, uint64_t sop, int index[], uint32_t value[], int *low)
+{
+  int count = 0;
+  int lowest = 0;
+  int highest = 0;
+  int i;
+
+  for (i = 0; i < race_len; i++) {
+    const race_t *r = &races[i];
+    if (r->store != store) continue;
+    if (count == 0) {
+      index[0] = -1;
+      value[0] = r->before;
+      count = 1;
+    }
+    index[count] = i;
+    value[count] = r->after;
+    if (r->settled || (r->ended && r->end < sop)) lowest = count;
+    if (r->start <= sop + DECISION_WINDOW) highest = count;
+    count++;
+  }
+  if (highest < lowest) highest = lowest;
+  *low = lowest;
+  return count == 0 ? 0 : highest + 1;
+}
+
+// Every later decision uses version k or a newer one, so older writes to the
+// store leave the table
+static void race_settle(uint32_t *store, int k)
+{
+  int i;
+  int seen = 0;
+  int total = 0;
+  int kept = 0;
+
+  for (i = 0; i < race_len; i++) total += races[i].store == store;
+  if (k >= total) {
+    race_forget(store);
+    return;
+  }
+  for (i = 0; i < race_len; i++) {
+    if (races[i].store == store) {
+      seen++;
+      if (seen < k) continue;
+      if (seen == k) races[i].settled = 1;
+    }
+    races[kept++] = races[i];
+  }
+  race_len = kept;
+}
+
+// A write that ended before the SOP of every undecided frame is seen by all
+// of them, and by every later frame
+static void race_prune(uint64_t now)
+{
+  uint64_t oldest = now;
+  int      i;
+  int      kept = 0;
+
+  if (ingress_frame) oldest = ingress_frame->sop_cycle;
+  if (pend_len) oldest = pending[pend_head]->sop_cycle;
+  for (i = 0; i < race_len; i++) {
+    if (!(races[i].ended && races[i].end < oldest)) races[kept++] = races[i];
+  }
+  race_len = kept;
+}
+
+void bqt_model_race_begin(int addr, int data, long long cycle)
+{
+  regdesc_t d = decode((uint32_t)addr);
+  race_t   *r;
+
+  if (d.kind != REG_RW || (d.store != &cfg.shared_limit &&
+                           (d.store < &cfg.qcfg[0] || d.store >= &cfg.qcfg[MAX_QUEUES]))) {
+    fail("racing write to %05x, which is not a QCFG or SHARED_LIMIT register", addr);
+    return;
+  }
+  race_prune((uint64_t)cycle);
+  if (race_len == RACE_SIZE) {
+    fail("more than %d racing writes outstanding", RACE_SIZE);
+    return;
+  }
+  r = &races[race_len++];
+  r->store   = d.store;
+  r->before  = *d.store;
+  r->after   = (uint32_t)data & d.mask;
+  r->start   = (uint64_t)cycle;
+  r->end     = 0;
+  r->ended   = 0;
+  r->settled = 0;
+  *d.store   = r->after;
+}
+
+void bqt_model_race_end(int addr, long long cycle)
+{
+  regdesc_t d = decode((uint32_t)addr);
+  int       i;
+
+  for (i = race_len - 1; i >= 0; i--) {
+    if (races[i].store == d.store && !races[i].ended) {
+      races[i].end   = (uint64_t)cycle;
+      races[i].ended = 1;
+      return;
+    }
+  }
+}
+
+// A decision inside the window of one or more writes is judged under every
+// value each store may have held, and must match at least one. Decisions
+// also never go back to an older value once one has used a newer one.
+static int race_decide(frame_t *f, int accepted, int reason, int *pool, verdict_t *vh_out,
+                       verdict_t *vl_out)
+{
+  uint32_t   *stores[RACE_STORES];
+  int         index[RACE_STORES][RACE_SIZE + 1];
+  uint32_t    value[RACE_STORES][RACE_SIZE + 1];
+  int         low[RACE_STORES];
+  int         count[RACE_STORES];
+  int         first[RACE_STORES];
+  uint32_t    saved[RACE_STORES];
+  int         nstores = 0;
+  int         combos = 1;
+  int         allowed = 0;
+  int         differ = 0;
+  int         any_old = 0;
+  int         any_new = 0;
+  int         reason0 = -1;
+  int         pool0 = -1;
+  int         c;
+  int         k;
+  int         i;
+  occupancy_t high;
+  occupancy_t low_occ;
+  verdict_t   vh;
+  verdict_t   vl;
+  int64_t     avg_hi = f->qid < MAX_QUEUES ? queues[f->qid].avg_hi : 0;
+  int64_t     avg_lo = f->qid < MAX_QUEUES ? queues[f->qid].avg_lo : 0;
+  int         updates = 0;
+
+  memset(vh_out, 0, sizeof(*vh_out));
+  memset(vl_out, 0, sizeof(*vl_out));
+
+  for (i = 0; i < race_len; i++) {
+    int known = 0;
+    if (!race_touches(&races[i], f)) continue;
+    for (k = 0; k < nstores; k++) known |= stores[k] == races[i].store;
+    if (!known && nstores < RACE_STORES) stores[nstores++] = races[i].store;
+  }
+  for (k = 0; k < nstores; k++) {
+    count[k] = race_versions(stores[k], f->sop_cycle, index[k], value[k], &low[k]);
+    count[k] -= low[k];
+    combos *= count[k];
+    first[k] = -1;
+    saved[k] = *stores[k];
+  }
+  if (combos > RACE_COMBOS) {
+    fail("frame %llu may have seen %d configurations, more than the model follows",
+         (unsigned long long)f->seq, combos);
+    combos = RACE_COMBOS;
+  }
+
+  for (c = 0; c < combos; c++) {
+    int rest = c;
+    int p;
+    int m;
+    for (k = 0; k < nstores; k++) {
+      int v = low[k] + rest % count[k];
+      rest /= count[k];
+      *stores[k] = value[k][v];
+    }
+    bound_occupancy(f, &high, &low_occ);
+    vh = judge(f, &high);
+    vl = judge(f, &low_occ);
+    m = outcome_allowed(&vh, &vl, accepted, reason, &p);
+    for (k = 0; k < nstores; k++) *stores[k] = saved[k];
+    if (m < 0) return -1;
+
+    if (c == 0) {
+      reason0 = vh.reason * 16 + vl.reason;
+      pool0   = vh.pool * 16 + vl.pool;
+    } else if (reason0 != vh.reason * 16 + vl.reason || pool0 != vh.pool * 16 + vl.pool) {
+      differ = 1;
+    }
+    if (!m) continue;
+
+    rest = c;
+    for (k = 0; k < nstores; k++) {
+      int v = low[k] + rest % count[k];
+      rest /= count[k];
+      if (first[k] < 0 || v < first[k]) first[k] = v;
+      if (v == low[k]) any_old = 1;
+      else any_new = 1;
+    }
+    if (!allowed) *pool = p;
+    allowed++;
+    if (vh.updates_avg) {
+      updates = 1;
+      if (vh.avg > avg_hi) avg_hi = vh.avg;
+      if (vl.avg < avg_lo) avg_lo = vl.avg;
+    }
+  }
+
+  race_decisions++;
+  if (differ) {
+    race_split++;
+    if (allowed && !any_new) race_old++;
+    if (allowed && !any_old) race_new++;
+  }
+  if (!allowed) {
+    fail("admission of frame %llu (qid %d, in_port %d, %d cells) at cycle %llu: DUT %s %s, "
+         "which none of the %d configurations it may have seen gives",
+         (unsigned long long)f->seq, f->qid, f->in_port, f->cells,
+         (unsigned long long)f->sop_cycle, accepted ? "accepted" : "dropped",
+         accepted ? "" : reason_name(reason), combos);
+    return 0;
+  }
+  for (k = 0; k < nstores; k++) {
+    if (first[k] > 0) race_settle(stores[k], first[k]);
+  }
+
+  vh_out->updates_avg = updates;
+  vh_out->avg         = avg_hi;
+  vl_out->avg         = avg_lo;
+  return 1;
+}
+
+static int race_pending(const frame_t *f)
+{
+  int i;
+
+  for (i = 0; i < race_len; i++) {
+    if (race_touches(&races[i], f)) return 1;
+  }
+  return 0;
+}
+
 // Returns 0 when the decision must wait for more DUT information
 static int decide_one(frame_t *f, const stat_event_t *s)
 {
@@ -1724,48 +2039,39 @@ static int decide_one(frame_t *f, const stat_event_t *s)
   int         unclear;
   int         i;
 
-  bound_occupancy(f, &high, &low);
-  vh = judge(f, &high);
-  vl = judge(f, &low);
-  unclear = vh.reason != vl.reason || vh.pool != vl.pool;
-
   accepted = s->accepted;
   reason   = accepted ? DROP_NONE : s->reason;
   pool     = POOL_NONE;
 
-  if (!unclear) {
-    int model_accept = vh.reason == DROP_NONE;
-    if (model_accept != accepted || (!accepted && reason != vh.reason)) {
-      fail("admission of frame %llu (qid %d, in_port %d, prio %d, color %d, %d cells) at cycle %llu: "
-           "expected %s, DUT %s %s (shared used %lld, queue count %d, pair %d/%d, express used %lld)",
-           (unsigned long long)f->seq, f->qid, f->in_port, f->prio, f->color, f->cells,
-           (unsigned long long)f->sop_cycle, reason_name(vh.reason), accepted ? "accepted" : "dropped",
-           reason_name(reason),
-           (long long)high.shared_used, high.queue_count, high.pair_shared, high.pair_headroom,
-           (long long)high.express_used);
-    }
-    if (accepted) pool = model_accept ? vh.pool : vl.pool;
+  if (race_pending(f)) {
+    int status = race_decide(f, accepted, reason, &pool, &vh, &vl);
+    if (status < 0) return 0;
   } else {
-    int dut_rank = rank_of(vh.path, accepted, reason, POOL_NONE);
-    int lo_rank  = vh.rank;
-    int hi_rank  = vl.rank;
-    if (accepted && vh.path == 2) {
-      // Shared or headroom both possible, so the DUT's enqueue names the pool
-      if (lo_rank <= 1 && hi_rank >= 2) {
-        if (hints_received <= regular_admitted) return 0;
-        pool = hint_pool[regular_admitted % HINT_SIZE];
-      } else {
-        pool = hi_rank >= 2 ? POOL_SHARED : POOL_HEADROOM;
+    bound_occupancy(f, &high, &low);
+    vh = judge(f, &high);
+    vl = judge(f, &low);
+    unclear = vh.reason != vl.reason || vh.pool != vl.pool;
+    if (!unclear) {
+      int model_accept = vh.reason == DROP_NONE;
+      if (model_accept != accepted || (!accepted && reason != vh.reason)) {
+        fail("admission of frame %llu (qid %d, in_port %d, prio %d, color %d, %d cells) at cycle %llu: "
+             "expected %s, DUT %s %s (shared used %lld, queue count %d, pair %d/%d, express used %lld)",
+             (unsigned long long)f->seq, f->qid, f->in_port, f->prio, f->color, f->cells,
+             (unsigned long long)f->sop_cycle, reason_name(vh.reason), accepted ? "accepted" : "dropped",
+             reason_name(reason),
+             (long long)high.shared_used, high.queue_count, high.pair_shared, high.pair_headroom,
+             (long long)high.express_used);
       }
-      dut_rank = rank_of(2, 1, 0, pool);
-    } else if (accepted) {
-      pool = vh.path == 1 ? POOL_EXPRESS : POOL_SHARED;
-    }
-    ambiguous++;
-    if (dut_rank < lo_rank || dut_rank > hi_rank) {
-      fail("admission of frame %llu (qid %d) at cycle %llu: DUT %s outside the possible %s .. %s",
-           (unsigned long long)f->seq, f->qid, (unsigned long long)f->sop_cycle, reason_name(reason),
-           reason_name(vh.reason), reason_name(vl.reason));
+      if (accepted) pool = model_accept ? vh.pool : vl.pool;
+    } else {
+      int status = outcome_allowed(&vh, &vl, accepted, reason, &pool);
+      if (status < 0) return 0;
+      ambiguous++;
+      if (!status) {
+        fail("admission of frame %llu (qid %d) at cycle %llu: DUT %s outside the possible %s .. %s",
+             (unsigned long long)f->seq, f->qid, (unsigned long long)f->sop_cycle, reason_name(reason),
+             reason_name(vh.reason), reason_name(vl.reason));
+      }
     }
   }
 
@@ -2226,6 +2532,12 @@ static void clear_state(void)
   int q;
   int i;
 
+  race_len       = 0;
+  race_decisions = 0;
+  race_split     = 0;
+  race_old       = 0;
+  race_new       = 0;
+
   for (q = 0; q < ALL_QUEUES; q++) {
     frame_t *f = queues[q].head;
     while (f) {
@@ -2414,6 +2726,10 @@ long long bqt_model_stat(int kind, int index)
     case BQT_STAT_XOFF_CHECKED:   return xoff_checked;
     case BQT_STAT_RANGE_READS:    return range_reads;
     case BQT_STAT_XOFF_ASSERTED:  return xoff_asserted;
+    case BQT_STAT_RACE_DECISIONS: return race_decisions;
+    case BQT_STAT_RACE_SPLIT:     return race_split;
+    case BQT_STAT_RACE_OLD:       return race_old;
+    case BQT_STAT_RACE_NEW:       return race_new;
     default:                      return 0;
   }
 }

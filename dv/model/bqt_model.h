@@ -43,6 +43,10 @@ extern "C" {
 #define BQT_STAT_XOFF_CHECKED   18
 #define BQT_STAT_RANGE_READS    19
 #define BQT_STAT_XOFF_ASSERTED  20
+#define BQT_STAT_RACE_DECISIONS 21
+#define BQT_STAT_RACE_SPLIT     22
+#define BQT_STAT_RACE_OLD       23
+#define BQT_STAT_RACE_NEW       24
 
 // ============================================================================
 // Setup and configuration mirror
@@ -59,6 +63,8 @@ void bqt_model_write_end(int addr);
 void bqt_model_port_rate(int port, int mbps);
 void bqt_model_latency_check(int enable);
 void bqt_model_mac_held(int port, int held);
+void bqt_model_race_begin(int addr, int data, long long cycle);
+void bqt_model_race_end(int addr, long long cycle);
 
 // ============================================================================
 // Events, one call per observed transfer

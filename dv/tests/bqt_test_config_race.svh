@@ -1,0 +1,111 @@
+// ============================================================================
+// bqt_test_config_race.svh
+// Admission configuration written under traffic
+// ============================================================================
+
+import "DPI-C" function void bqt_model_race_begin(input int addr, input int data, input longint cycle);
+import "DPI-C" function void bqt_model_race_end(input int addr, input longint cycle);
+
+localparam int STAT_RACE_DECISIONS = 21;
+localparam int STAT_RACE_SPLIT     = 22;
+localparam int STAT_RACE_OLD       = 23;
+localparam int STAT_RACE_NEW       = 24;
+
+localparam int RACE_PORT    = 0;
+localparam int RACE_QUEUES  = 4;
+localparam int RACE_BACKLOG = 16;
+localparam int RACE_LIMIT   = 14336;
+localparam int RACE_TIGHT   = 400;
+
+int race_queue[RACE_QUEUES] = '{2, 10, 18, 26};
+int race_qcfg[RACE_QUEUES];
+bit race_feeding;
+int race_writes;
+
+// The model learns of the write when psel rises, since the core cannot see
+// it earlier, and of its end when pready is sampled, since the core has
+// applied it before it answers
+task automatic race_write(input int addr, input int data);
+  int rdata;
+  bit error;
+  bit timed_out;
+  while (apb_busy || !presetn) @(posedge pclk);
+  fork
+    begin
+      @(posedge psel);
+      bqt_model_race_begin(addr, data, cycle);
+    end
+  join_none
+  apb_access(1'b1, addr, data, rdata, error, timed_out);
+  bqt_model_race_end(addr, cycle);
+  race_writes++;
+  if (timed_out || error) tb_error($sformatf("racing write to %05h: pslverr %0d", addr, error));
+endtask
+
+// Short frames to the raced queues, far above the port's rate, so that
+// every queue sits at its threshold
+task automatic race_feed();
+  int sizes[3] = '{64, 64, 128};
+  while (race_feeding) begin
+    while (upstream_frames() < RACE_BACKLOG) begin
+      send(frame_of_size(sizes[$urandom_range(2)]), $urandom_range(PORTS - 1),
+           race_queue[$urandom_range(RACE_QUEUES - 1)], 0, 0);
+    end
+    @(posedge clk);
+  end
+endtask
+
+task automatic test_config_race();
+  int writes = 400;
+  int shared = RACE_LIMIT;
+
+  void'($value$plusargs("RACE_WRITES=%d", writes));
+  ingress_idle_percent = 0;
+  enable_port(RACE_PORT, 10000);
+  for (int i = 0; i < RACE_QUEUES; i++) begin
+    race_qcfg[i] = 1 | (2 << 1);
+    reg_write(ADM_QCFG + 4 * race_queue[i], race_qcfg[i]);
+  end
+
+  race_feeding = 1;
+  fork
+    race_feed();
+  join_none
+  repeat (5000) @(posedge clk);
+
+  // Enables, alpha codes and the shared pool size, each written while frames
+  // of the raced queues are being decided
+  for (int n = 0; n < writes; n++) begin
+    int pick = $urandom_range(99);
+    if (pick < 70) begin
+      int i = $urandom_range(RACE_QUEUES - 1);
+      race_qcfg[i] = ($urandom_range(9) != 0) | ($urandom_range(3) << 1);
+      race_write(ADM_QCFG + 4 * race_queue[i], race_qcfg[i]);
+    end else begin
+      shared = shared == RACE_LIMIT ? RACE_TIGHT : RACE_LIMIT;
+      race_write(ADM_SHARED_LIM, shared);
+    end
+    if ($urandom_range(3) != 0) repeat ($urandom_range(300)) @(posedge clk);
+  end
+
+  race_feeding = 0;
+  wait_ingress_empty();
+  repeat (64) @(posedge clk);
+  $display("[%0d] config_race: %0d writes, %0d decisions, %0d inside a write's window, %0d of them with outcomes that differ between the values, %0d matched only the old value and %0d only the new",
+           cycle, race_writes, bqt_model_stat(STAT_DECISIONS, 0), bqt_model_stat(STAT_RACE_DECISIONS, 0),
+           bqt_model_stat(STAT_RACE_SPLIT, 0), bqt_model_stat(STAT_RACE_OLD, 0),
+           bqt_model_stat(STAT_RACE_NEW, 0));
+  if (bqt_model_stat(STAT_RACE_SPLIT, 0) == 0) begin
+    tb_error("config_race: no decision inside a write's window depended on the written value");
+  end
+  if (bqt_model_stat(STAT_RACE_OLD, 0) == 0 || bqt_model_stat(STAT_RACE_NEW, 0) == 0) begin
+    tb_error("config_race: the windows were not seen to hold decisions of both values");
+  end
+  expect_drops(2);
+  expect_drops(3);
+  expect_drops(4);
+
+  reg_write(ADM_SHARED_LIM, RACE_LIMIT);
+  for (int i = 0; i < RACE_QUEUES; i++) reg_write(ADM_QCFG + 4 * race_queue[i], 1 | (8 << 1));
+  drain_and_check();
+endtask
