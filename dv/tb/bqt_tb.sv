@@ -891,6 +891,7 @@ module bqt_tb;
   `include "bqt_test_express_disabled.svh"
   `include "bqt_test_dwrr_overdraft.svh"
   `include "bqt_tb_cover.svh"
+  `include "bqt_test_config_race.svh"
 
   initial begin
     string path;
@@ -942,6 +943,7 @@ module bqt_tb;
       "pause_toggle":   test_pause_toggle();
       "express_disabled": test_express_disabled();
       "dwrr_overdraft": test_dwrr_overdraft();
+      "config_race":    test_config_race();
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
