@@ -49,7 +49,7 @@ TOP_line_rate_1   := line_rate 1 +LR_SIZES=64 +LR_MIXES=quad +LR_WINDOW=50000 +L
 TOP_line_rate_2   := line_rate 2 +LR_SIZES=65 +LR_MIXES=mix16 +LR_WINDOW=100000 +LR_SETTLE=15000
 TOP_shaping_1     := shaping 1 +SHAPE_SPAN=72000 +SHAPE_SETTLE=15000
 TOP_lossless_1    := lossless 1 +LOSSLESS_CYCLES=25000
-TOP_pause_1       := pause 1 +PAUSE_CYCLES=8000
+TOP_pause_1       := pause 1 +PAUSE_CYCLES=8000 +PAUSE_SHARE_CYCLES=72000
 TOP_reset_domains_1 := reset_domains 1
 TOP_topology_1    := topology 1 +TOPOLOGY_CYCLES=6000
 TOP_table_edges_1 := table_edges 1

@@ -9,12 +9,40 @@ localparam int PAUSE_GRANT = 3;
 
 localparam int PAUSE_SERVICES = 64;
 localparam int PAUSE_LONGEST  = 192;
-localparam int PAUSE_QUANTUM  = 192;
+localparam int PAUSE_LIMIT    = 32;
+
+// Frame length and quantum of each queue index. Every DWRR quantum is a
+// whole number of its queue's frames, and a service quantum of 9,216 bytes
+// holds four rounds of queues 2 to 7 and eight of queues 5 to 7, so a turn
+// of a service ends where it began in its queues' round.
+localparam int PAUSE_LENGTH[8]  = '{128, 128, 64, 128, 192, 64, 128, 192};
+localparam int PAUSE_QUANTUM[8] = '{0, 0, 192, 384, 576, 320, 256, 576};
+localparam int PAUSE_DEPTH      = 12;
+
+// A queue holds a frame while more of its frames are past ingress and not
+// yet started than two waiting descriptors, two granted reads and one
+// enqueue in flight
+localparam int PAUSE_HELD_MIN   = 6;
 
 int  pause_latency;
 real pause_rates[NUM_PRIOS];
 real pause_other_rate;
 int  pause_cycles;
+int  pause_held_least;
+int  pause_held_queue;
+
+// Lowest count of frames held for an unpaused DWRR queue of the paused port
+function automatic void pause_held_check();
+  for (int v = 0; v < PAUSE_SERVICES; v++) begin
+    for (int k = 2; k < 8; k++) begin
+      if (pfc_pause[PAUSE_PORT][prio_of_index[k]]) continue;
+      if (bound_held[8 * v + k] < pause_held_least) begin
+        pause_held_least = bound_held[8 * v + k];
+        pause_held_queue = 8 * v + k;
+      end
+    end
+  end
+endfunction
 
 // Per-priority rates of the paused port and the rate of the other port
 task automatic pause_measure(input string step, input int cycles);
@@ -23,8 +51,18 @@ task automatic pause_measure(input string step, input int cycles);
   longint other_wire = wire_bytes[OTHER_PORT];
   real    port_rate;
   string  line = "";
+  longint drops = drops_total();
   for (int c = 0; c < NUM_PRIOS; c++) start[c] = prio_bytes[PAUSE_PORT][c];
-  repeat (cycles) @(posedge clk);
+  pause_held_least = 32'h7FFF_FFFF;
+  pause_held_queue = -1;
+  repeat (cycles) begin
+    @(posedge clk);
+    pause_held_check();
+  end
+  if (drops_total() != drops) begin
+    tb_error($sformatf("pause %s: %0d frames dropped, the backlog was sized for none", step,
+                       drops_total() - drops));
+  end
 
   for (int c = 0; c < NUM_PRIOS; c++) begin
     pause_rates[c] = gbps_of(real'(prio_bytes[PAUSE_PORT][c] - start[c]), cycles);
@@ -152,14 +190,14 @@ endtask
 // Per-priority rates of the paused port from the fluid computation, with
 // the queues of paused priorities taken out
 function automatic void pause_fluid(input bit [NUM_PRIOS-1:0] mask, output real fluid[NUM_PRIOS]);
-  real mean = library_mean(0, PAUSE_LONGEST);
   for (int c = 0; c < NUM_PRIOS; c++) fluid[c] = 0;
   bqt_shares_clear();
   for (int p = 0; p < PORTS; p++) bqt_shares_port(p, 0.0, overhead_of[p]);
   bqt_shares_port(PAUSE_PORT, bytes_per_cycle(mac_mbps[PAUSE_PORT]), overhead_of[PAUSE_PORT]);
   for (int v = 0; v < PAUSE_SERVICES; v++) begin
     for (int k = 0; k < 8; k++) begin
-      bqt_shares_queue(8 * v + k, PAUSE_QUANTUM, mean, mask[prio_of_index[k]] ? 0.0 : -1.0);
+      bqt_shares_queue(8 * v + k, PAUSE_QUANTUM[k], real'(PAUSE_LENGTH[k]),
+                       mask[prio_of_index[k]] ? 0.0 : -1.0);
     end
   end
   bqt_shares_solve();
@@ -168,47 +206,79 @@ function automatic void pause_fluid(input bit [NUM_PRIOS-1:0] mask, output real 
   end
 endfunction
 
-// Measured rates against the fluid ones. A DWRR queue can be ahead of or
-// behind its share by its quantum plus one frame at each end of the
-// interval, so twice that much per service is allowed beside the 2%. With
-// 64 services this is more than a priority's share in a short interval, and
-// the shares themselves are checked by the shaping test. A priority that the
+// Measured rates against the fluid ones, within 2%. A priority that the
 // computation gives nothing must send nothing, apart from the frames that
 // its descriptor FIFO held when the interval began.
+//
+// The shares hold only over whole rounds of a service's queues. At each end
+// of the interval the service in its turn can be up to one quantum and one
+// frame of a priority away from its share, and the MAC FIFO between egress
+// and the wire can hold up to its credit limit of beats, so the interval
+// must be long enough that 2% of a share covers twice the first and the
+// priority's part of the second.
 task automatic pause_expect_model(input string step, input bit [NUM_PRIOS-1:0] mask);
   real    fluid[NUM_PRIOS];
+  real    total = 0;
   longint waiting = 4 * PAUSE_LONGEST;
   pause_fluid(mask, fluid);
+  for (int c = 0; c < NUM_PRIOS; c++) total += fluid[c];
   for (int c = 0; c < NUM_PRIOS; c++) begin
     real expected = gbps_of(fluid[c] * real'(pause_cycles), pause_cycles);
-    real slack    = c >= 2 ? real'(2 * PAUSE_SERVICES * (PAUSE_QUANTUM + PAUSE_LONGEST + overhead_of[PAUSE_PORT])) : 0.0;
-    real limit    = 0.02 * expected + gbps_of(slack, pause_cycles);
+    real limit    = 0.02 * expected;
     real error    = pause_rates[c] - expected;
-    if (fluid[c] == 0.0) limit = gbps_of(real'(waiting), pause_cycles);
-    $display("[%0d] pause %s: priority %0d at %6.3f Gb/s, fluid %6.3f, allowed deviation %6.3f", cycle,
-             step, c, pause_rates[c], expected, limit);
+    if (fluid[c] == 0.0) begin
+      limit = gbps_of(real'(waiting), pause_cycles);
+    end else if (PAUSE_QUANTUM[c] != 0) begin
+      int  k     = c;
+      real frame = real'(PAUSE_LENGTH[k] + overhead_of[PAUSE_PORT]);
+      real turn  = real'(PAUSE_QUANTUM[k]) * frame / real'(PAUSE_LENGTH[k]);
+      real ends  = 2.0 * (turn + frame) + fluid[c] / total * real'(PAUSE_LIMIT * 64);
+      if (prio_of_index[k] != c) tb_error("pause: the test assumes the reset PRIO_MAP");
+      if (ends > 0.02 * fluid[c] * real'(pause_cycles)) begin
+        tb_error($sformatf("pause %s: %0d cycles are too short to resolve 2%% of priority %0d",
+                           step, pause_cycles, c));
+      end
+    end
+    $display("[%0d] pause %s: priority %0d at %6.3f Gb/s, fluid %6.3f (%s%.2f%%), allowed deviation %6.3f",
+             cycle, step, c, pause_rates[c], expected, error < 0 ? "-" : "+",
+             expected > 0 ? 100.0 * (error < 0 ? -error : error) / expected : 0.0, limit);
     if ((error < 0 ? -error : error) > limit) begin
       tb_error($sformatf("pause %s: priority %0d at %.3f Gb/s, fluid %.3f", step, c, pause_rates[c],
                          expected));
     end
   end
+
+  // The shares assume that no unpaused queue ran dry
+  if (pause_held_queue >= 0) begin
+    $display("[%0d] pause %s: least frames held by an unpaused DWRR queue %0d (queue %0d)", cycle,
+             step, pause_held_least, pause_held_queue);
+  end
+  if (pause_held_queue >= 0 && pause_held_least < PAUSE_HELD_MIN) begin
+    tb_error($sformatf("pause %s: queue %0d held %0d frames, so it may have run dry", step,
+                       pause_held_queue, pause_held_least));
+  end
 endtask
 
 task automatic test_pause();
-  int  measure = 20_000;
+  int measure = 20_000;
+  int share   = 200_000;
 
   void'($value$plusargs("PAUSE_CYCLES=%d", measure));
+  void'($value$plusargs("PAUSE_SHARE_CYCLES=%d", share));
+  if (max_cycles < 4 * longint'(share) + 20 * longint'(measure) + 200_000) begin
+    max_cycles = 4 * longint'(share) + 20 * longint'(measure) + 200_000;
+  end
   topology_defaults();
   feed_reset();
 
   // Every queue of the paused port, sixteen queues on the other
-  enable_port(PAUSE_PORT, 25000);
+  enable_port(PAUSE_PORT, 25000, PAUSE_LIMIT);
   enable_port(OTHER_PORT, 10000);
-  feed_longest = 192;
   for (int v = 0; v < PAUSE_SERVICES; v++) begin
-    for (int k = 2; k < 8; k++) reg_write(SCH_QUEUE_QUANT + 4 * (8 * v + k), PAUSE_QUANTUM);
+    for (int k = 2; k < 8; k++) reg_write(SCH_QUEUE_QUANT + 4 * (8 * v + k), PAUSE_QUANTUM[k]);
   end
   feed_longest = PAUSE_LONGEST;
+  track_on     = 1;
   begin
     int queues[$];
     for (int v = 0; v < PAUSE_SERVICES; v++) begin
@@ -221,10 +291,22 @@ task automatic test_pause();
   // A strict queue must not run dry while its refills travel back through
   // ingress, or the queues below it are served in the gap
   for (int v = 0; v < PAUSE_SERVICES; v++) begin
-    for (int k = 0; k < 8; k++) feed_depth[8*v+k] = k < 2 ? 12 : 6;
+    for (int k = 0; k < 8; k++) begin
+      feed_depth[8*v+k]  = PAUSE_DEPTH;
+      feed_length[8*v+k] = PAUSE_LENGTH[k];
+    end
   end
   for (int v = 64; v < 80; v++) feed_depth[8*v+2] = 4;
+  // The first fill goes in ahead of the refills, so the settle counts from
+  // when it has gone in
   feed_start();
+  @(posedge clk);
+  begin
+    longint fill_start = cycle;
+    while (upstream_frames() > PORTS && cycle - fill_start < 200_000) @(posedge clk);
+    if (upstream_frames() > PORTS) tb_error("pause: the first fill did not go in");
+    $display("[%0d] pause: first fill in after %0d cycles", cycle, cycle - fill_start);
+  end
   repeat (15_000) @(posedge clk);
 
   // Nothing paused: strict queue 0 of every service takes the port
@@ -240,18 +322,18 @@ task automatic test_pause();
   // Strict queues paused: DWRR priorities 2 to 7 share the port
   pause_gated(8'h03, 2000);
   pause_gated(8'h00, 2000);
-  pause_gated(8'h03, 2000);
-  pause_measure("0 and 1 paused", measure);
+  pause_gated(8'h03, measure);
+  pause_measure("0 and 1 paused", share);
   pause_expect_model("0 and 1 paused", 8'h03);
 
   // Three more priorities paused in mid-traffic
   pause_free(8'h1F, measure);
-  pause_measure("0 to 4 paused", measure);
+  pause_measure("0 to 4 paused", share);
   pause_expect_model("0 to 4 paused", 8'h1F);
 
   // Released again in mid-traffic
   pause_free(8'h03, measure);
-  pause_measure("0 and 1 paused again", measure);
+  pause_measure("0 and 1 paused again", share);
   pause_expect_model("0 and 1 paused again", 8'h03);
 
   // Every priority paused with credits held: the port must go silent
@@ -264,7 +346,7 @@ task automatic test_pause();
   pause_measure("released", measure);
   pause_expect_model("released", 8'h00);
   pause_free(8'h03, measure);
-  pause_measure("0 and 1 paused after release", measure);
+  pause_measure("0 and 1 paused after release", share);
   pause_expect_model("0 and 1 paused after release", 8'h03);
   pause_free(8'h00, 2000);
 
