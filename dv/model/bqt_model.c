@@ -72,7 +72,7 @@
 #define XEVENT_SIZE      (1 << 15)
 #define DEFER_SIZE       64
 #define RACE_SIZE        16
-#define RACE_STORES      2
+#define RACE_STORES      4
 #define RACE_COMBOS      64
 
 #define DEFER_COUNT      0
@@ -1768,12 +1768,32 @@ static int outcome_allowed(const verdict_t *vh, const verdict_t *vl, int accepte
 // Configuration writes racing decisions
 // ============================================================================
 
-// Only the queue's QCFG and SHARED_LIMIT are tracked, because judge reads
-// no other raced register
+// Pair of a regular lossless frame, or -1
+static int race_pair(const frame_t *f)
+{
+  int c;
+
+  if (f->express || f->qid >= MAX_QUEUES) return -1;
+  c = lossless_class(f->prio);
+  return c < 0 ? -1 : 2 * f->in_port + c;
+}
+
+// The registers that judge reads for a frame and that may be raced
 static int race_touches(const race_t *r, const frame_t *f)
 {
+  int pair = race_pair(f);
+
   if (r->store == &cfg.shared_limit) return 1;
+  if (pair >= 0 && (r->store == &cfg.xoff_thresh[pair] || r->store == &cfg.headroom[pair])) return 1;
   return !f->express && f->qid < MAX_QUEUES && r->store == &cfg.qcfg[f->qid];
+}
+
+static int race_store_known(const uint32_t *store)
+{
+  return store == &cfg.shared_limit ||
+         (store >= &cfg.qcfg[0] && store < &cfg.qcfg[MAX_QUEUES]) ||
+         (store >= &cfg.xoff_thresh[0] && store < &cfg.xoff_thresh[MAX_PAIRS]) ||
+         (store >= &cfg.headroom[0] && store < &cfg.headroom[MAX_PAIRS]);
 }
 
 static void race_forget(uint32_t *store)
@@ -1862,11 +1882,12 @@ void bqt_model_race_begin(int addr, int data, long long cycle)
   regdesc_t d = decode((uint32_t)addr);
   race_t   *r;
 
-  if (d.kind != REG_RW || (d.store != &cfg.shared_limit &&
-                           (d.store < &cfg.qcfg[0] || d.store >= &cfg.qcfg[MAX_QUEUES]))) {
-    fail("racing write to %05x, which is not a QCFG or SHARED_LIMIT register", addr);
+  if (d.kind != REG_RW || !race_store_known(d.store)) {
+    fail("racing write to %05x, which is not a QCFG, SHARED_LIMIT, XOFF_THRESH or HEADROOM register",
+         addr);
     return;
   }
+  if ((((uint32_t)addr >> 16) & 0xF) == 0x1) xoff_config_write((uint32_t)addr);
   race_prune((uint64_t)cycle);
   if (race_len == RACE_SIZE) {
     fail("more than %d racing writes outstanding", RACE_SIZE);
@@ -1910,28 +1931,28 @@ static int race_decide(frame_t *f, int accepted, int reason, int *pool, verdict_
   int         count[RACE_STORES];
   int         first[RACE_STORES];
   uint32_t    saved[RACE_STORES];
+  int         match[RACE_COMBOS];
+  int         chosen[RACE_COMBOS];
+  verdict_t   high_v[RACE_COMBOS];
+  verdict_t   low_v[RACE_COMBOS];
   int         nstores = 0;
   int         combos = 1;
   int         allowed = 0;
   int         differ = 0;
+  int         pools_differ = 0;
   int         any_old = 0;
   int         any_new = 0;
-  int         reason0 = -1;
-  int         pool0 = -1;
   int         c;
   int         k;
   int         i;
   occupancy_t high;
   occupancy_t low_occ;
-  verdict_t   vh;
-  verdict_t   vl;
   int64_t     avg_hi = f->qid < MAX_QUEUES ? queues[f->qid].avg_hi : 0;
   int64_t     avg_lo = f->qid < MAX_QUEUES ? queues[f->qid].avg_lo : 0;
   int         updates = 0;
 
   memset(vh_out, 0, sizeof(*vh_out));
   memset(vl_out, 0, sizeof(*vl_out));
-
   for (i = 0; i < race_len; i++) {
     int known = 0;
     if (!race_touches(&races[i], f)) continue;
@@ -1953,29 +1974,40 @@ static int race_decide(frame_t *f, int accepted, int reason, int *pool, verdict_
 
   for (c = 0; c < combos; c++) {
     int rest = c;
-    int p;
-    int m;
     for (k = 0; k < nstores; k++) {
       int v = low[k] + rest % count[k];
       rest /= count[k];
       *stores[k] = value[k][v];
     }
     bound_occupancy(f, &high, &low_occ);
-    vh = judge(f, &high);
-    vl = judge(f, &low_occ);
-    m = outcome_allowed(&vh, &vl, accepted, reason, &p);
+    high_v[c] = judge(f, &high);
+    low_v[c]  = judge(f, &low_occ);
+    match[c]  = outcome_allowed(&high_v[c], &low_v[c], accepted, reason, &chosen[c]);
     for (k = 0; k < nstores; k++) *stores[k] = saved[k];
-    if (m < 0) return -1;
-
-    if (c == 0) {
-      reason0 = vh.reason * 16 + vl.reason;
-      pool0   = vh.pool * 16 + vl.pool;
-    } else if (reason0 != vh.reason * 16 + vl.reason || pool0 != vh.pool * 16 + vl.pool) {
+    if (match[c] < 0) return -1;
+    if (c > 0 && (high_v[c].reason != high_v[0].reason || high_v[c].pool != high_v[0].pool ||
+                  low_v[c].reason != low_v[0].reason || low_v[c].pool != low_v[0].pool)) {
       differ = 1;
     }
-    if (!m) continue;
+  }
 
-    rest = c;
+  // Admitted to shared or headroom under different values: the DUT's
+  // enqueue names the pool
+  for (c = 0; c < combos; c++) {
+    for (i = 0; i < c; i++) {
+      if (match[c] && match[i] && chosen[c] != chosen[i]) pools_differ = 1;
+    }
+  }
+  if (pools_differ) {
+    if (hints_received <= regular_admitted) return -1;
+    for (c = 0; c < combos; c++) {
+      if (match[c] && chosen[c] != hint_pool[regular_admitted % HINT_SIZE]) match[c] = 0;
+    }
+  }
+
+  for (c = 0; c < combos; c++) {
+    int rest = c;
+    if (!match[c]) continue;
     for (k = 0; k < nstores; k++) {
       int v = low[k] + rest % count[k];
       rest /= count[k];
@@ -1983,12 +2015,12 @@ static int race_decide(frame_t *f, int accepted, int reason, int *pool, verdict_
       if (v == low[k]) any_old = 1;
       else any_new = 1;
     }
-    if (!allowed) *pool = p;
+    if (!allowed) *pool = chosen[c];
     allowed++;
-    if (vh.updates_avg) {
+    if (high_v[c].updates_avg) {
       updates = 1;
-      if (vh.avg > avg_hi) avg_hi = vh.avg;
-      if (vl.avg < avg_lo) avg_lo = vl.avg;
+      if (high_v[c].avg > avg_hi) avg_hi = high_v[c].avg;
+      if (low_v[c].avg < avg_lo) avg_lo = low_v[c].avg;
     }
   }
 

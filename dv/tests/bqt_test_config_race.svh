@@ -11,13 +11,20 @@ localparam int STAT_RACE_SPLIT     = 22;
 localparam int STAT_RACE_OLD       = 23;
 localparam int STAT_RACE_NEW       = 24;
 
-localparam int RACE_PORT    = 0;
-localparam int RACE_QUEUES  = 4;
-localparam int RACE_BACKLOG = 16;
-localparam int RACE_LIMIT   = 14336;
-localparam int RACE_TIGHT   = 400;
+localparam int RACE_PORT     = 0;
+localparam int RACE_QUEUES   = 5;
+localparam int RACE_BACKLOG  = 16;
+localparam int RACE_LIMIT    = 14336;
+localparam int RACE_TIGHT    = 400;
+localparam int RACE_LOSSLESS = 4;
+localparam int RACE_PRIO     = 3;
+localparam int RACE_IN_PORT  = 5;
+localparam int RACE_PAIR     = 2 * RACE_IN_PORT;
 
-int race_queue[RACE_QUEUES] = '{2, 10, 18, 26};
+// The last queue carries lossless frames of one pair
+int race_queue[RACE_QUEUES] = '{2, 10, 18, 26, 34};
+int race_xoff[3]            = '{30, 40, 60};
+int race_headroom[3]        = '{40, 60, 90};
 int race_qcfg[RACE_QUEUES];
 bit race_feeding;
 int race_writes;
@@ -48,8 +55,12 @@ task automatic race_feed();
   int sizes[3] = '{64, 64, 128};
   while (race_feeding) begin
     while (upstream_frames() < RACE_BACKLOG) begin
-      send(frame_of_size(sizes[$urandom_range(2)]), $urandom_range(PORTS - 1),
-           race_queue[$urandom_range(RACE_QUEUES - 1)], 0, 0);
+      int i = $urandom_range(RACE_QUEUES - 1);
+      if (i == RACE_LOSSLESS) begin
+        send(frame_of_size(sizes[$urandom_range(2)]), RACE_IN_PORT, race_queue[i], RACE_PRIO, 0);
+      end else begin
+        send(frame_of_size(sizes[$urandom_range(2)]), $urandom_range(PORTS - 1), race_queue[i], 0, 0);
+      end
     end
     @(posedge clk);
   end
@@ -66,6 +77,10 @@ task automatic test_config_race();
     race_qcfg[i] = 1 | (2 << 1);
     reg_write(ADM_QCFG + 4 * race_queue[i], race_qcfg[i]);
   end
+  reg_write(ADM_LOSSLESS, 'h8 | RACE_PRIO);
+  reg_write(ADM_PAIR + 16 * RACE_PAIR + 0, race_xoff[1]);
+  reg_write(ADM_PAIR + 16 * RACE_PAIR + 4, 10);
+  reg_write(ADM_PAIR + 16 * RACE_PAIR + 8, race_headroom[1]);
 
   race_feeding = 1;
   fork
@@ -73,14 +88,18 @@ task automatic test_config_race();
   join_none
   repeat (5000) @(posedge clk);
 
-  // Enables, alpha codes and the shared pool size, each written while frames
-  // of the raced queues are being decided
+  // Enables, alpha codes, the pair's thresholds and the shared pool size,
+  // each written while frames of the raced queues are being decided
   for (int n = 0; n < writes; n++) begin
     int pick = $urandom_range(99);
-    if (pick < 70) begin
+    if (pick < 55) begin
       int i = $urandom_range(RACE_QUEUES - 1);
       race_qcfg[i] = ($urandom_range(9) != 0) | ($urandom_range(3) << 1);
       race_write(ADM_QCFG + 4 * race_queue[i], race_qcfg[i]);
+    end else if (pick < 65) begin
+      race_write(ADM_PAIR + 16 * RACE_PAIR + 0, race_xoff[$urandom_range(2)]);
+    end else if (pick < 75) begin
+      race_write(ADM_PAIR + 16 * RACE_PAIR + 8, race_headroom[$urandom_range(2)]);
     end else begin
       shared = shared == RACE_LIMIT ? RACE_TIGHT : RACE_LIMIT;
       race_write(ADM_SHARED_LIM, shared);
@@ -104,6 +123,7 @@ task automatic test_config_race();
   expect_drops(2);
   expect_drops(3);
   expect_drops(4);
+  expect_drops(6);
 
   reg_write(ADM_SHARED_LIM, RACE_LIMIT);
   for (int i = 0; i < RACE_QUEUES; i++) reg_write(ADM_QCFG + 4 * race_queue[i], 1 | (8 << 1));
