@@ -72,7 +72,7 @@
 #define XEVENT_SIZE      (1 << 15)
 #define DEFER_SIZE       64
 #define RACE_SIZE        16
-#define RACE_STORES      4
+#define RACE_STORES      5
 #define RACE_COMBOS      64
 
 #define DEFER_COUNT      0
@@ -1778,14 +1778,48 @@ static int race_pair(const frame_t *f)
   return c < 0 ? -1 : 2 * f->in_port + c;
 }
 
+// WRED profile and color of a WRED_MIN, WRED_MAX or WRED_SLOPE store, as
+// profile x 3 + color, or -1
+static int race_wred_slot(const uint32_t *store)
+{
+  const uint32_t *tables[3] = {&cfg.wred_min[0][0], &cfg.wred_max[0][0], &cfg.wred_slope[0][0]};
+  int             t;
+
+  for (t = 0; t < 3; t++) {
+    if (store >= tables[t] && store < tables[t] + WRED_PROFILES * 3) return (int)(store - tables[t]);
+  }
+  return -1;
+}
+
+// Whether a regular frame's queue may have used a WRED profile, under its
+// QCFG or any value of QCFG still racing
+static int race_profile_possible(const frame_t *f, int profile)
+{
+  int i;
+
+  if ((int)((cfg.qcfg[f->qid] >> 5) & 0xF) == profile) return 1;
+  for (i = 0; i < race_len; i++) {
+    if (races[i].store != &cfg.qcfg[f->qid]) continue;
+    if ((int)((races[i].before >> 5) & 0xF) == profile) return 1;
+    if ((int)((races[i].after >> 5) & 0xF) == profile) return 1;
+  }
+  return 0;
+}
+
 // The registers that judge reads for a frame and that may be raced
 static int race_touches(const race_t *r, const frame_t *f)
 {
   int pair = race_pair(f);
+  int slot = race_wred_slot(r->store);
 
   if (r->store == &cfg.shared_limit) return 1;
   if (pair >= 0 && (r->store == &cfg.xoff_thresh[pair] || r->store == &cfg.headroom[pair])) return 1;
-  return !f->express && f->qid < MAX_QUEUES && r->store == &cfg.qcfg[f->qid];
+  if (f->express || f->qid >= MAX_QUEUES) return 0;
+  if (slot >= 0) {
+    int color = f->color > 2 ? 2 : f->color;
+    return slot % 3 == color && race_profile_possible(f, slot / 3);
+  }
+  return r->store == &cfg.qcfg[f->qid];
 }
 
 static int race_store_known(const uint32_t *store)
@@ -1793,7 +1827,8 @@ static int race_store_known(const uint32_t *store)
   return store == &cfg.shared_limit ||
          (store >= &cfg.qcfg[0] && store < &cfg.qcfg[MAX_QUEUES]) ||
          (store >= &cfg.xoff_thresh[0] && store < &cfg.xoff_thresh[MAX_PAIRS]) ||
-         (store >= &cfg.headroom[0] && store < &cfg.headroom[MAX_PAIRS]);
+         (store >= &cfg.headroom[0] && store < &cfg.headroom[MAX_PAIRS]) ||
+         race_wred_slot(store) >= 0;
 }
 
 static void race_forget(uint32_t *store)
@@ -1883,8 +1918,8 @@ void bqt_model_race_begin(int addr, int data, long long cycle)
   race_t   *r;
 
   if (d.kind != REG_RW || !race_store_known(d.store)) {
-    fail("racing write to %05x, which is not a QCFG, SHARED_LIMIT, XOFF_THRESH or HEADROOM register",
-         addr);
+    fail("racing write to %05x, which is not a QCFG, SHARED_LIMIT, XOFF_THRESH, HEADROOM or WRED "
+         "threshold register", addr);
     return;
   }
   if ((((uint32_t)addr >> 16) & 0xF) == 0x1) xoff_config_write((uint32_t)addr);

@@ -21,13 +21,22 @@ localparam int RACE_PRIO     = 3;
 localparam int RACE_IN_PORT  = 5;
 localparam int RACE_PAIR     = 2 * RACE_IN_PORT;
 
-// The last queue carries lossless frames of one pair
+localparam int RACE_WRED     = 3;
+localparam int RACE_PROFILE  = 1;
+
+// The fourth queue applies WRED profile 1 and the last queue carries
+// lossless frames of one pair
 int race_queue[RACE_QUEUES] = '{2, 10, 18, 26, 34};
+int race_wred_max[2]        = '{30, 'h7FFF};
 int race_xoff[3]            = '{30, 40, 60};
 int race_headroom[3]        = '{40, 60, 90};
 int race_qcfg[RACE_QUEUES];
 bit race_feeding;
 int race_writes;
+
+function automatic int race_wred_bits();
+  return (RACE_PROFILE << 5) | (1 << 9);
+endfunction
 
 // The model learns of the write when psel rises, since the core cannot see
 // it earlier, and of its end when pready is sampled, since the core has
@@ -74,9 +83,15 @@ task automatic test_config_race();
   ingress_idle_percent = 0;
   enable_port(RACE_PORT, 10000);
   for (int i = 0; i < RACE_QUEUES; i++) begin
-    race_qcfg[i] = 1 | (2 << 1);
+    race_qcfg[i] = 1 | (2 << 1) | (i == RACE_WRED ? race_wred_bits() : 0);
     reg_write(ADM_QCFG + 4 * race_queue[i], race_qcfg[i]);
   end
+
+  // Green frames of the WRED queue pass below its maximum and drop at it
+  reg_write(ADM_WRED + 64 * RACE_PROFILE + 'h30, 0);
+  reg_write(ADM_WRED + 64 * RACE_PROFILE + 'h00, 10);
+  reg_write(ADM_WRED + 64 * RACE_PROFILE + 'h04, race_wred_max[1]);
+  reg_write(ADM_WRED + 64 * RACE_PROFILE + 'h08, 0);
   reg_write(ADM_LOSSLESS, 'h8 | RACE_PRIO);
   reg_write(ADM_PAIR + 16 * RACE_PAIR + 0, race_xoff[1]);
   reg_write(ADM_PAIR + 16 * RACE_PAIR + 4, 10);
@@ -88,14 +103,18 @@ task automatic test_config_race();
   join_none
   repeat (5000) @(posedge clk);
 
-  // Enables, alpha codes, the pair's thresholds and the shared pool size,
-  // each written while frames of the raced queues are being decided
+  // Enables, alpha codes, a WRED maximum, the pair's thresholds and the
+  // shared pool size, each written while frames of the raced queues are
+  // being decided
   for (int n = 0; n < writes; n++) begin
     int pick = $urandom_range(99);
     if (pick < 55) begin
       int i = $urandom_range(RACE_QUEUES - 1);
-      race_qcfg[i] = ($urandom_range(9) != 0) | ($urandom_range(3) << 1);
+      race_qcfg[i] = ($urandom_range(9) != 0) | ($urandom_range(3) << 1) |
+                     (i == RACE_WRED ? race_wred_bits() : 0);
       race_write(ADM_QCFG + 4 * race_queue[i], race_qcfg[i]);
+    end else if (pick < 60) begin
+      race_write(ADM_WRED + 64 * RACE_PROFILE + 'h04, race_wred_max[$urandom_range(1)]);
     end else if (pick < 65) begin
       race_write(ADM_PAIR + 16 * RACE_PAIR + 0, race_xoff[$urandom_range(2)]);
     end else if (pick < 75) begin
@@ -123,9 +142,11 @@ task automatic test_config_race();
   expect_drops(2);
   expect_drops(3);
   expect_drops(4);
+  expect_drops(5);
   expect_drops(6);
 
   reg_write(ADM_SHARED_LIM, RACE_LIMIT);
+  reg_write(ADM_WRED + 64 * RACE_PROFILE + 'h04, 'h7FFF);
   for (int i = 0; i < RACE_QUEUES; i++) reg_write(ADM_QCFG + 4 * race_queue[i], 1 | (8 << 1));
   drain_and_check();
 endtask
