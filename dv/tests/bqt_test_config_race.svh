@@ -20,7 +20,6 @@ localparam int RACE_LOSSLESS = 4;
 localparam int RACE_PRIO     = 3;
 localparam int RACE_IN_PORT  = 5;
 localparam int RACE_PAIR     = 2 * RACE_IN_PORT;
-
 localparam int RACE_WRED     = 3;
 localparam int RACE_PROFILE  = 1;
 
@@ -38,9 +37,9 @@ function automatic int race_wred_bits();
   return (RACE_PROFILE << 5) | (1 << 9);
 endfunction
 
-// The model learns of the write when psel rises, since the core cannot see
-// it earlier, and of its end when pready is sampled, since the core has
-// applied it before it answers
+// The model learns of the write when psel rises, because the core cannot
+// see it earlier, and of its end when pready is sampled, by which time the
+// core has applied it
 task automatic race_write(input int addr, input int data);
   int rdata;
   bit error;

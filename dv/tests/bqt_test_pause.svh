@@ -215,11 +215,12 @@ endfunction
 // frame of a priority away from its share, and the MAC FIFO between egress
 // and the wire can hold up to its credit limit of beats, so the interval
 // must be long enough that 2% of a share covers twice the first and the
-// priority's part of the second.
+// priority's part of the second. A service whose turn spans a pause change
+// can be further off until its next turn, which this bound leaves out.
 task automatic pause_expect_model(input string step, input bit [NUM_PRIOS-1:0] mask);
   real    fluid[NUM_PRIOS];
   real    total = 0;
-  longint waiting = 4 * PAUSE_LONGEST;
+  longint waiting = 4 * (PAUSE_LONGEST + overhead_of[PAUSE_PORT]);
   pause_fluid(mask, fluid);
   for (int c = 0; c < NUM_PRIOS; c++) total += fluid[c];
   for (int c = 0; c < NUM_PRIOS; c++) begin
@@ -229,11 +230,9 @@ task automatic pause_expect_model(input string step, input bit [NUM_PRIOS-1:0] m
     if (fluid[c] == 0.0) begin
       limit = gbps_of(real'(waiting), pause_cycles);
     end else if (PAUSE_QUANTUM[c] != 0) begin
-      int  k     = c;
-      real frame = real'(PAUSE_LENGTH[k] + overhead_of[PAUSE_PORT]);
-      real turn  = real'(PAUSE_QUANTUM[k]) * frame / real'(PAUSE_LENGTH[k]);
+      real frame = real'(PAUSE_LENGTH[c] + overhead_of[PAUSE_PORT]);
+      real turn  = real'(PAUSE_QUANTUM[c]) * frame / real'(PAUSE_LENGTH[c]);
       real ends  = 2.0 * (turn + frame) + fluid[c] / total * real'(PAUSE_LIMIT * 64);
-      if (prio_of_index[k] != c) tb_error("pause: the test assumes the reset PRIO_MAP");
       if (ends > 0.02 * fluid[c] * real'(pause_cycles)) begin
         tb_error($sformatf("pause %s: %0d cycles are too short to resolve 2%% of priority %0d",
                            step, pause_cycles, c));
@@ -270,6 +269,12 @@ task automatic test_pause();
   end
   topology_defaults();
   feed_reset();
+
+  // Queue index k has priority k, so the lengths and quanta above are per
+  // priority too
+  foreach (prio_of_index[k]) begin
+    if (prio_of_index[k] != k) tb_error("pause: the test needs the reset PRIO_MAP");
+  end
 
   // Every queue of the paused port, sixteen queues on the other
   enable_port(PAUSE_PORT, 25000, PAUSE_LIMIT);
