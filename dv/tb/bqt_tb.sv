@@ -892,6 +892,7 @@ module bqt_tb;
   `include "bqt_test_dwrr_overdraft.svh"
   `include "bqt_tb_cover.svh"
   `include "bqt_test_config_race.svh"
+  `include "bqt_test_quantum_race.svh"
 
   initial begin
     string path;
@@ -944,6 +945,7 @@ module bqt_tb;
       "express_disabled": test_express_disabled();
       "dwrr_overdraft": test_dwrr_overdraft();
       "config_race":    test_config_race();
+      "quantum_race":   test_quantum_race();
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
