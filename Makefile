@@ -49,7 +49,7 @@ TOP_line_rate_1   := line_rate 1 +LR_SIZES=64 +LR_MIXES=quad +LR_WINDOW=50000 +L
 TOP_line_rate_2   := line_rate 2 +LR_SIZES=65 +LR_MIXES=mix16 +LR_WINDOW=100000 +LR_SETTLE=15000
 TOP_shaping_1     := shaping 1 +SHAPE_SPAN=72000 +SHAPE_SETTLE=15000
 TOP_lossless_1    := lossless 1 +LOSSLESS_CYCLES=25000
-TOP_pause_1       := pause 1 +PAUSE_CYCLES=8000
+TOP_pause_1       := pause 1 +PAUSE_CYCLES=8000 +PAUSE_SHARE_CYCLES=72000
 TOP_reset_domains_1 := reset_domains 1
 TOP_topology_1    := topology 1 +TOPOLOGY_CYCLES=6000
 TOP_table_edges_1 := table_edges 1
@@ -61,6 +61,8 @@ TOP_pause_toggle_1 := pause_toggle 1 +TOGGLE_FIRST=0 +TOGGLE_LAST=39
 TOP_express_disabled_1 := express_disabled 1
 TOP_line_rate_6   := line_rate 2 +LR_SIZES=64 +LR_MIXES=quad +LR_WINDOW=50000 +LR_SETTLE=10000
 TOP_dwrr_overdraft_1 := dwrr_overdraft 1
+TOP_config_race_1 := config_race 1
+TOP_quantum_race_1 := quantum_race 1
 
 # Full-length runs outside CI: name, test, seed and plusargs
 LONG_line_rate    := line_rate 1 +LR_SIZES=64,65,alternate +LR_MIXES=quad
@@ -72,6 +74,8 @@ LONG_line_rate_large := line_rate 1 +LR_SIZES=1518,9216,mixed +LR_MIXES=quad
 LONG_line_rate_mix16 := line_rate 1 +LR_SIZES=64,65,alternate +LR_MIXES=mix16
 LONG_line_rate_mix16_large := line_rate 1 +LR_SIZES=1518,9216,mixed +LR_MIXES=mix16
 LONG_pause_toggle := pause_toggle 1 +TOGGLE_FIRST=0 +TOGGLE_LAST=95
+LONG_line_rate_mix16_alternate := line_rate 1 +LR_SIZES=alternate +LR_MIXES=mix16
+LONG_line_rate_large_mixed := line_rate 1 +LR_SIZES=mixed +LR_MIXES=quad
 
 # Tests that fail today and are listed in the known issues
 KNOWN_FAIL        := top_shaping_1
