@@ -1231,9 +1231,13 @@ rather than repeated.
      - The bit is set
    * - QCFG, LOSSLESS, pool limit, threshold, WRED or PORT_CTRL enable write
        and a decision
-     - The decision uses the old or the new value. Later decisions use the
-       new value. The lossless classes must not be changed while lossless
-       frames are buffered (section 4.6)
+     - The write takes effect in one core cycle between the start of its
+       APB access (``psel`` asserted) and its completion (``pready``).
+       Decisions before that cycle use the old value and later ones the new
+       value, so only frames whose SOP beat is accepted from 8 cycles before
+       the access starts until it completes can see either. The lossless
+       classes must not be changed while lossless frames are buffered
+       (section 4.6)
    * - PORT_MAX_LEN or EXPRESS_MAX_LEN write and a frame being received
      - The frame keeps the limit taken at its SOP beat. The express tests of
        its decision use the values of section 4.7
