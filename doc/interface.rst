@@ -1234,7 +1234,7 @@ rather than repeated.
      - The write takes effect in one core cycle between the start of its
        APB access (``psel`` asserted) and its completion (``pready``).
        Decisions before that cycle use the old value and later ones the new
-       value, so only frames whose SOP beat is accepted from 8 cycles before
+       value, so only frames whose SOP beat is accepted from 8 ``clk`` cycles before
        the access starts until it completes can see either. The lossless
        classes must not be changed while lossless frames are buffered
        (section 4.6)
