@@ -42,24 +42,29 @@ known failure still runs in ``make test``, which counts it apart.
        vectors are registered, and the pick chooses among the groups. The
        head-length request and the service table address still leave from
        the combinational pick.
-   * - Configuration writes racing decisions
-     - The specification lets a decision use the old or the new value of a
-       configuration write. The reference model applies a write when its APB
-       access ends, so a test keeps ingress idle around such a write, and the
-       race is not checked.
+   * - Configuration writes racing decisions, partly checked
+     - ``top_config_race_1`` races QCFG, SHARED_LIMIT, a pair's XOFF_THRESH and
+       HEADROOM and a WRED maximum against admission decisions, and accepts
+       either value for frames inside the window of section 10 of the
+       specification. LOSSLESS, PORT_MAX_LEN, the other WRED fields and
+       PORT_CTRL enable are not raced against decisions. The model's
+       ``pfc_xoff`` check is blind for 1,000 cycles after each threshold
+       write. ``top_quantum_race_1`` checks quantum writes under traffic for
+       loss, order and the shares after them, not decision by decision.
    * - Express decisions of the admission test are checked as a range
      - The express ports of ``top_admission_1`` are held with one credit, and
        the reference model counts the head frame of such a port as possibly
        read. Its express decisions are checked against the range of possible
        outcomes, and only the other decisions must match exactly.
        ``top_express_full_1`` has the same limit.
-   * - Loose checks of the pause and service-bound tests
-     - ``top_pause_1`` allows each DWRR priority 2 x 64 x (quantum + frame +
-       overhead) per interval, more than a priority's share in 8,000 cycles,
-       so only its zero, strict and paused cases are tight. DWRR shares are
-       checked by ``top_shaping_1``. The service bound of section 6.6 is
-       checked at 64 and 65 bytes only, because at 1,518 bytes and above the
-       buffer cannot hold a frame for every service at once.
+   * - Service bound checked at small frames only
+     - The service bound of section 6.6 is checked at 64 and 65 bytes only,
+       because at 1,518 bytes and above the buffer cannot hold a frame for
+       every service at once. ``top_pause_1`` gives each queue one frame
+       length, and DWRR with mixed lengths is checked by ``top_shaping_1``.
+       The specification does not say what happens to a paused queue's
+       deficit, and the pause test leaves out services whose turn spans a
+       pause change.
    * - Packed register files assume old data on masked bits
      - RAM wrappers pack narrow one-read one-write arrays several entries to a
        register-file word. A read of a word while another entry of it is
@@ -84,13 +89,17 @@ known failure still runs in ``make test``, which counts it apart.
        A test that ends in a failure writes no coverage data. CI runs lint,
        the structural check, the frame-library check, ``make formal``,
        ``make mutants`` and ``make test``.
-   * - Mutant table holds 29 rows
-     - Row m18 left the table when its line left the statistics block, and no
-       row has been drawn in its place yet. ``make mutants`` kills 22 rows,
-       proves 5 equivalent (m23, m24, m28, m31, m32) and waives 2 (m11, m13)
-       with reasons in the table. The proofs of m23 and m32 are whole-module
+   * - Mutant draws leave out the scheduler and shaper
+     - Row m33 was drawn in place of m18, from the statistics file that held
+       it. Rows m34 to m41 were drawn from lines changed after the previous
+       draw, with the package functions included and the scheduler and
+       shaper files left out, because those files were being changed while
+       the draw was made. ``make mutants`` kills 30 of 38 rows, proves 6
+       equivalent (m23, m24, m28, m31, m32, m37) and waives 2 (m11, m13) with
+       reasons in the table. The proofs of m23, m32 and m37 are whole-module
        equivalence scripts at a small configuration, because a proof cut at
        every register cannot follow the state those mutants change.
+
    * - Layout unit by unit
      - ``make pnr`` lays out each unit alone at a small configuration (2
        ports, 4 sites, 8 services, 2 banks of 64 cells), because the top
