@@ -890,6 +890,7 @@ module bqt_tb;
   `include "bqt_test_pause_toggle.svh"
   `include "bqt_test_express_disabled.svh"
   `include "bqt_test_dwrr_overdraft.svh"
+  `include "bqt_test_reg_races.svh"
   `include "bqt_tb_cover.svh"
 
   initial begin
@@ -942,6 +943,7 @@ module bqt_tb;
       "pause_toggle":   test_pause_toggle();
       "express_disabled": test_express_disabled();
       "dwrr_overdraft": test_dwrr_overdraft();
+      "reg_races":      test_reg_races();
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
