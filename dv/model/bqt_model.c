@@ -333,6 +333,13 @@ static int        deferred_len;
 static int        lossless_buffered;
 static uint64_t   model_now;
 
+static uint32_t   race_express_limit;
+static uint32_t   race_express_max_len;
+static uint64_t   race_from;
+static uint64_t   race_until;
+static int        race_open;
+static int64_t    race_decisions;
+
 static int        snapshot_addr = -1;
 static uint64_t   snapshot_low;
 static int64_t    range_reads;
@@ -1711,6 +1718,71 @@ static void lfsr_step(void)
   cfg.lfsr = (cfg.lfsr >> 1) ^ ((cfg.lfsr & 1) ? 0x80200003u : 0u);
 }
 
+// ============================================================================
+// Express limits written under traffic
+// ============================================================================
+
+// The test opens the window before its EXPRESS_LIMIT or EXPRESS_MAX_LEN write
+// starts and closes it when the access has ended. Express decisions that can
+// fall inside it may use the values from before the write.
+void bqt_model_express_race(int open)
+{
+  if (open) {
+    race_express_limit   = cfg.express_limit;
+    race_express_max_len = cfg.express_max_len;
+    race_from            = model_now;
+    race_until           = UINT64_MAX;
+    race_open            = 1;
+  } else if (race_open) {
+    race_until = model_now;
+  }
+}
+
+long long bqt_model_express_race_decisions(void)
+{
+  return race_decisions;
+}
+
+static int race_covers(const frame_t *f)
+{
+  return race_open && f->express && f->sop_cycle + DECISION_WINDOW >= race_from &&
+         f->sop_cycle <= race_until;
+}
+
+// Whether the reported outcome lies between the verdicts at the two bounds
+static int outcome_fits(const verdict_t *high, const verdict_t *low, const stat_event_t *s)
+{
+  int rank;
+
+  if (high->reason == low->reason && high->pool == low->pool) {
+    if (s->accepted) return high->reason == DROP_NONE;
+    return high->reason == s->reason;
+  }
+  rank = rank_of(high->path, s->accepted, s->accepted ? DROP_NONE : s->reason, POOL_NONE);
+  return rank >= high->rank && rank <= low->rank;
+}
+
+static void race_judge(const frame_t *f, const occupancy_t *high, const occupancy_t *low,
+                       const stat_event_t *s, verdict_t *vh, verdict_t *vl)
+{
+  uint32_t  limit   = cfg.express_limit;
+  uint32_t  max_len = cfg.express_max_len;
+  verdict_t oh;
+  verdict_t ol;
+
+  cfg.express_limit   = race_express_limit;
+  cfg.express_max_len = race_express_max_len;
+  oh = judge(f, high);
+  ol = judge(f, low);
+  cfg.express_limit   = limit;
+  cfg.express_max_len = max_len;
+  race_decisions++;
+  if (!outcome_fits(vh, vl, s) && outcome_fits(&oh, &ol, s)) {
+    *vh = oh;
+    *vl = ol;
+  }
+}
+
 // Returns 0 when the decision must wait for more DUT information
 static int decide_one(frame_t *f, const stat_event_t *s)
 {
@@ -1727,6 +1799,7 @@ static int decide_one(frame_t *f, const stat_event_t *s)
   bound_occupancy(f, &high, &low);
   vh = judge(f, &high);
   vl = judge(f, &low);
+  if (race_covers(f)) race_judge(f, &high, &low, s, &vh, &vl);
   unclear = vh.reason != vl.reason || vh.pool != vl.pool;
 
   accepted = s->accepted;
@@ -2275,6 +2348,8 @@ static void clear_state(void)
   regular_admitted = 0;
   captured_high  = 0;
   snapshot_addr  = -1;
+  race_open      = 0;
+  race_decisions = 0;
   xoff_clear();
 }
 

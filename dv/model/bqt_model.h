@@ -103,6 +103,13 @@ double bqt_model_fluid_node(int node);
 long long bqt_model_service_bound(int service, int max_frame);
 
 // ============================================================================
+// Express limits written under traffic
+// ============================================================================
+
+void      bqt_model_express_race(int open);
+long long bqt_model_express_race_decisions(void);
+
+// ============================================================================
 // Frame check sequence
 // ============================================================================
 

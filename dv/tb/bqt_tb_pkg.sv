@@ -49,6 +49,8 @@ package bqt_tb_pkg;
   import "DPI-C" function void bqt_crc_begin();
   import "DPI-C" function void bqt_crc_beat(input bit [511:0] data, input int bytes);
   import "DPI-C" function int bqt_crc_end();
+  import "DPI-C" function void bqt_model_express_race(input int open);
+  import "DPI-C" function longint bqt_model_express_race_decisions();
 
   localparam int READ_EXACT  = 0;
   localparam int READ_ANY    = 1;
