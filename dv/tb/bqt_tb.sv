@@ -891,6 +891,7 @@ module bqt_tb;
   `include "bqt_test_express_disabled.svh"
   `include "bqt_test_dwrr_overdraft.svh"
   `include "bqt_test_reg_races.svh"
+  `include "bqt_test_express_share.svh"
   `include "bqt_tb_cover.svh"
 
   initial begin
@@ -944,6 +945,7 @@ module bqt_tb;
       "express_disabled": test_express_disabled();
       "dwrr_overdraft": test_dwrr_overdraft();
       "reg_races":      test_reg_races();
+      "express_share":  test_express_share();
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
