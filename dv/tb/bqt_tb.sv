@@ -892,6 +892,7 @@ module bqt_tb;
   `include "bqt_test_dwrr_overdraft.svh"
   `include "bqt_test_reg_races.svh"
   `include "bqt_test_express_share.svh"
+  `include "bqt_test_ingress_rate.svh"
   `include "bqt_tb_cover.svh"
 
   initial begin
@@ -946,6 +947,7 @@ module bqt_tb;
       "dwrr_overdraft": test_dwrr_overdraft();
       "reg_races":      test_reg_races();
       "express_share":  test_express_share();
+      "ingress_rate":   test_ingress_rate();
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
