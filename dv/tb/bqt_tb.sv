@@ -893,6 +893,7 @@ module bqt_tb;
   `include "bqt_test_reg_races.svh"
   `include "bqt_test_express_share.svh"
   `include "bqt_test_ingress_rate.svh"
+  `include "bqt_test_reset_sweep.svh"
   `include "bqt_tb_cover.svh"
 
   initial begin
@@ -948,6 +949,7 @@ module bqt_tb;
       "reg_races":      test_reg_races();
       "express_share":  test_express_share();
       "ingress_rate":   test_ingress_rate();
+      "reset_sweep":    test_reset_sweep();
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
