@@ -340,6 +340,27 @@ static uint64_t   race_until;
 static int        race_open;
 static int64_t    race_decisions;
 
+#define LFSR_GUESSES 256
+
+typedef struct {
+  int      alive;
+  int      same_cycle;
+  int64_t  first;
+  uint32_t value;
+} lfsr_guess_t;
+
+static lfsr_guess_t lfsr_guesses[LFSR_GUESSES];
+static int        lfsr_guess_len;
+static int        lfsr_race_on;
+static int        lfsr_pending;
+static uint32_t   lfsr_pending_value;
+static uint32_t   lfsr_written;
+static int        lfsr_written_valid;
+static uint64_t   lfsr_from;
+static uint64_t   lfsr_until;
+static int64_t    lfsr_decision;
+static int64_t    lfsr_checked;
+
 static int        snapshot_addr = -1;
 static uint64_t   snapshot_low;
 static int64_t    range_reads;
@@ -799,6 +820,7 @@ static uint64_t stat_value(int kind, int index);
 static uint64_t stat_possible(int kind, int index);
 static void     xoff_config_write(uint32_t addr);
 static void     defer(int kind, int pair, int value, int low);
+static void     lfsr_race_read(uint32_t seen, int compare);
 
 // Counter widths, so that a read can be matched modulo the width
 static uint64_t stat_mask(int kind)
@@ -837,6 +859,10 @@ int bqt_model_reg_write(int addr, int data)
       return 0;
     case REG_LFSR:
       cfg.lfsr = value ? value : 1;
+      if (lfsr_race_on && lfsr_until == UINT64_MAX) {
+        lfsr_written       = cfg.lfsr;
+        lfsr_written_valid = 1;
+      }
       return 0;
     case REG_HWM:
       xpairs[d.stat_index].hwm_high   = xpairs[d.stat_index].high_headroom;
@@ -956,6 +982,11 @@ int bqt_model_read_end(int addr, int value, int slverr, int compare)
     if (compare) {
       defer(d.kind == REG_XOFF_COUNT ? DEFER_COUNT : DEFER_HWM, d.stat_index, value, (int)low);
     }
+    return error_count - before;
+  }
+
+  if (d.kind == REG_LFSR && lfsr_race_on) {
+    lfsr_race_read(seen, compare);
     return error_count - before;
   }
 
@@ -1783,6 +1814,182 @@ static void race_judge(const frame_t *f, const occupancy_t *high, const occupanc
   }
 }
 
+// ============================================================================
+// LFSR write against decision steps
+// ============================================================================
+
+// While an LFSR write may land among decisions, each possible landing is kept
+// as a guess of the value every later decision uses: before decision "first",
+// or in the cycle of its step, when that decision may use the written value
+// and its step is lost. A landing in the cycle of a step whose decision used
+// the old value is the guess of the next decision. The pending guess is a
+// write that has not landed yet. Guesses that disagree with a WRED outcome or
+// with a read of the register are dropped, and once the survivors agree on
+// the value the next decision uses, the model follows it alone.
+void bqt_model_lfsr_race(int open)
+{
+  if (open) {
+    lfsr_race_on       = 1;
+    lfsr_pending       = 1;
+    lfsr_pending_value = cfg.lfsr;
+    lfsr_guess_len     = 0;
+    lfsr_written_valid = 0;
+    lfsr_from          = model_now;
+    lfsr_until         = UINT64_MAX;
+    lfsr_decision      = 0;
+  } else if (lfsr_race_on) {
+    lfsr_until = model_now;
+  }
+}
+
+long long bqt_model_lfsr_race_checked(void)
+{
+  return lfsr_checked;
+}
+
+static uint32_t lfsr_next(uint32_t value)
+{
+  return (value >> 1) ^ ((value & 1) ? 0x80200003u : 0u);
+}
+
+static void lfsr_add_guess(int same_cycle, uint32_t value)
+{
+  lfsr_guess_t *g;
+
+  if (lfsr_guess_len == LFSR_GUESSES) {
+    fail("more than %d landings of an LFSR write to follow", LFSR_GUESSES);
+    return;
+  }
+  g = &lfsr_guesses[lfsr_guess_len++];
+  g->alive      = 1;
+  g->same_cycle = same_cycle;
+  g->first      = lfsr_decision;
+  g->value      = value;
+}
+
+// Ends the race once every surviving guess gives the next decision one value.
+// A write that may not have landed yet keeps it going.
+static void lfsr_collapse(void)
+{
+  uint32_t value = 0;
+  int      seen  = 0;
+  int      i;
+
+  if (lfsr_until == UINT64_MAX || lfsr_pending) return;
+  for (i = 0; i < lfsr_guess_len; i++) {
+    if (!lfsr_guesses[i].alive) continue;
+    if (seen && lfsr_guesses[i].value != value) return;
+    value = lfsr_guesses[i].value;
+    seen  = 1;
+  }
+  if (seen) cfg.lfsr = value;
+  lfsr_race_on = 0;
+}
+
+static uint32_t lfsr_used(const lfsr_guess_t *g)
+{
+  return g->same_cycle && g->first == lfsr_decision ? lfsr_written : g->value;
+}
+
+static verdict_t lfsr_judge(const frame_t *f, const occupancy_t *o, uint32_t value)
+{
+  uint32_t  saved = cfg.lfsr;
+  verdict_t v;
+
+  cfg.lfsr = value;
+  v        = judge(f, o);
+  cfg.lfsr = saved;
+  return v;
+}
+
+static void lfsr_race_decide(const frame_t *f, const occupancy_t *high, const occupancy_t *low,
+                             const stat_event_t *s, verdict_t *vh, verdict_t *vl)
+{
+  int       can_before = f->sop_cycle <= lfsr_until;
+  int       can_after  = f->sop_cycle + DECISION_WINDOW + 2 >= lfsr_from;
+  int       matched    = 0;
+  int       count      = lfsr_guess_len;
+  verdict_t kept_high  = *vh;
+  verdict_t kept_low   = *vl;
+  int       i;
+
+  if (lfsr_pending && can_after && lfsr_written_valid) {
+    lfsr_add_guess(0, lfsr_written);
+    if (can_before) lfsr_add_guess(1, lfsr_pending_value);
+    count = lfsr_guess_len;
+  }
+  if (lfsr_pending && !can_before) lfsr_pending = 0;
+  if (vh->path == 3 && (cfg.qcfg[f->qid] >> 9) & 1) lfsr_checked++;
+
+  if (lfsr_pending) {
+    verdict_t ph = lfsr_judge(f, high, lfsr_pending_value);
+    verdict_t pl = lfsr_judge(f, low, lfsr_pending_value);
+    if (outcome_fits(&ph, &pl, s)) {
+      kept_high = ph;
+      kept_low  = pl;
+      matched   = 1;
+    } else {
+      lfsr_pending = 0;
+    }
+    lfsr_pending_value = lfsr_next(lfsr_pending_value);
+  }
+  for (i = 0; i < count; i++) {
+    lfsr_guess_t *g    = &lfsr_guesses[i];
+    uint32_t      used;
+    verdict_t     gh;
+    verdict_t     gl;
+    if (!g->alive) continue;
+    used = lfsr_used(g);
+    gh   = lfsr_judge(f, high, used);
+    gl   = lfsr_judge(f, low, used);
+    if (!outcome_fits(&gh, &gl, s)) {
+      g->alive = 0;
+      continue;
+    }
+    if (!matched) {
+      kept_high = gh;
+      kept_low  = gl;
+      matched   = 1;
+    }
+    g->value = g->same_cycle && g->first == lfsr_decision ? lfsr_written : lfsr_next(used);
+  }
+  lfsr_decision++;
+
+  if (!matched) {
+    fail("admission of frame %llu (qid %d) at cycle %llu: no landing of the LFSR write gives the DUT's outcome",
+         (unsigned long long)f->seq, f->qid, (unsigned long long)f->sop_cycle);
+    lfsr_race_on = 0;
+    return;
+  }
+  *vh = kept_high;
+  *vl = kept_low;
+}
+
+static void lfsr_race_read(uint32_t seen, int compare)
+{
+  int found = 0;
+  int i;
+
+  if (lfsr_pending) {
+    if (lfsr_until != UINT64_MAX && lfsr_written_valid && lfsr_written == seen) {
+      found = 1;
+    } else {
+      lfsr_pending = 0;
+    }
+  }
+  for (i = 0; i < lfsr_guess_len; i++) {
+    if (!lfsr_guesses[i].alive) continue;
+    if (lfsr_guesses[i].value == seen) {
+      found = 1;
+    } else {
+      lfsr_guesses[i].alive = 0;
+    }
+  }
+  if (!found && compare) fail("APB read of LFSR: %08x, which no landing of the write gives", seen);
+  cfg.lfsr     = seen;
+  lfsr_race_on = 0;
+}
+
 // Returns 0 when the decision must wait for more DUT information
 static int decide_one(frame_t *f, const stat_event_t *s)
 {
@@ -1797,9 +2004,11 @@ static int decide_one(frame_t *f, const stat_event_t *s)
   int         i;
 
   bound_occupancy(f, &high, &low);
+  if (lfsr_race_on) lfsr_collapse();
   vh = judge(f, &high);
   vl = judge(f, &low);
   if (race_covers(f)) race_judge(f, &high, &low, s, &vh, &vl);
+  if (lfsr_race_on) lfsr_race_decide(f, &high, &low, s, &vh, &vl);
   unclear = vh.reason != vl.reason || vh.pool != vl.pool;
 
   accepted = s->accepted;
@@ -2350,6 +2559,8 @@ static void clear_state(void)
   snapshot_addr  = -1;
   race_open      = 0;
   race_decisions = 0;
+  lfsr_race_on   = 0;
+  lfsr_checked   = 0;
   xoff_clear();
 }
 

@@ -110,6 +110,13 @@ void      bqt_model_express_race(int open);
 long long bqt_model_express_race_decisions(void);
 
 // ============================================================================
+// LFSR write against decision steps
+// ============================================================================
+
+void      bqt_model_lfsr_race(int open);
+long long bqt_model_lfsr_race_checked(void);
+
+// ============================================================================
 // Frame check sequence
 // ============================================================================
 

@@ -51,6 +51,8 @@ package bqt_tb_pkg;
   import "DPI-C" function int bqt_crc_end();
   import "DPI-C" function void bqt_model_express_race(input int open);
   import "DPI-C" function longint bqt_model_express_race_decisions();
+  import "DPI-C" function void bqt_model_lfsr_race(input int open);
+  import "DPI-C" function longint bqt_model_lfsr_race_checked();
 
   localparam int READ_EXACT  = 0;
   localparam int READ_ANY    = 1;
