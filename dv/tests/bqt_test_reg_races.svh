@@ -53,10 +53,15 @@ endfunction
 // ==========================================================================
 
 // One-beat frames are accepted one a slot, so a decision steps the LFSR on
-// every other cycle and the write lands on or beside a step in every trial
+// every other cycle and the write lands on or beside a step in every trial.
+// Half the frames go to a WRED queue of a disabled port, whose count stays
+// near a thousand cells, so about half of their outcomes turn on the LFSR
+// value and show which value each decision used.
 task automatic rr_lfsr_races();
-  int     on_queue  = 2;
-  int     off_queue = 10;
+  int     on_queue   = 2;
+  int     off_queue  = 10;
+  int     wred_queue = 512 * 1 + 4;
+  int     profile    = 5;
   int     hits[int];
   int     first_frame;
   longint start;
@@ -68,7 +73,16 @@ task automatic rr_lfsr_races();
 
   enable_port(0, 100000);
   reg_write(ADM_QCFG + 4 * off_queue, 8 << 1);
+  reg_write(ADM_QCFG + 4 * wred_queue, 1 | (15 << 1) | (profile << 5));
+  reg_write(ADM_WRED + 64 * profile + 'h00, 0);
+  reg_write(ADM_WRED + 64 * profile + 'h04, 'h7FFF);
+  reg_write(ADM_WRED + 64 * profile + 'h08, 1 << 21);
+  reg_write(ADM_WRED + 64 * profile + 'h30, 0);
   ingress_idle_percent = 0;
+  repeat (7) send(frame_of_size(9216), 1, wred_queue, 0, 0);
+  wait_ingress_empty();
+  repeat (64) @(posedge clk);
+  reg_write(ADM_QCFG + 4 * wred_queue, 1 | (15 << 1) | (profile << 5) | (1 << 9));
 
   for (int trial = 0; trial < RR_LFSR_TRIALS; trial++) begin
     bit [31:0] written = $urandom | 32'h1;
@@ -77,7 +91,7 @@ task automatic rr_lfsr_races();
     rr_sop_cycles.delete();
     rr_sop_log_on = 1;
     for (int n = 0; n < RR_LFSR_FRAMES; n++) begin
-      send(frame_of_size(64), n % 16, n % 4 == 0 ? on_queue : off_queue, 0, 0);
+      send(frame_of_size(64), n % 16, n % 2 == 0 ? wred_queue : n % 4 == 1 ? on_queue : off_queue, 0, 0);
     end
 
     // The write starts a swept number of cycles after a chosen SOP
@@ -85,7 +99,9 @@ task automatic rr_lfsr_races();
     while (rr_sop_cycles.size() <= first_frame) @(posedge clk);
     repeat (trial % 5) @(posedge clk);
     start = cycle;
+    bqt_model_lfsr_race(1);
     reg_write(ADM_LFSR, int'(written));
+    bqt_model_lfsr_race(0);
     done = cycle;
     if (upstream_frames() == 0) begin
       tb_error($sformatf("reg_races LFSR trial %0d: frames ran out before the write ended", trial));
@@ -94,7 +110,7 @@ task automatic rr_lfsr_races();
     wait_ingress_empty();
     repeat (64) @(posedge clk);
     rr_sop_log_on = 0;
-    reg_peek(ADM_LFSR, data);
+    reg_read(ADM_LFSR, data);
     value = data;
 
     // Steps after the write: every SOP after the access ended, and at most
@@ -125,7 +141,12 @@ task automatic rr_lfsr_races();
     $display("[%0d] reg_races LFSR: %0d trials with %0d decisions between the access start and the write",
              cycle, hits[k], k);
   end
+  $display("[%0d] reg_races LFSR: %0d WRED decisions checked against the possible landings", cycle,
+           bqt_model_lfsr_race_checked());
+  if (bqt_model_lfsr_race_checked() == 0) tb_error("reg_races LFSR: no WRED decision raced a write");
+  expect_drops(5);
   reg_write(ADM_QCFG + 4 * off_queue, 1 | (8 << 1));
+  enable_port(1, 100000);
 endtask
 
 // ==========================================================================
