@@ -10,7 +10,7 @@ localparam int RR_JUMBO_CELLS  = 144;
 localparam int RR_CE_PORT      = 6;
 localparam int RR_CE_LIMIT     = 8;
 localparam int RR_CL_PORT      = 8;
-localparam int RR_CL_TRIALS    = 8;
+localparam int RR_CL_TRIALS    = 9;
 // A decision lands within eight cycles of its SOP and steps the LFSR after
 // it, so two more cycles cover the step
 localparam int RR_STEP_REACH   = 10;
@@ -271,11 +271,14 @@ task automatic rr_credit_err_races();
     reg_write(DEQ_CREDIT_ERR, 1 << RR_CE_PORT);
   end
 
-  foreach (set_at[k]) $display("[%0d] reg_races CREDIT_ERR: last return %0d cycles after the access start, set %0d times",
-                               cycle, k, set_at[k]);
-  foreach (clear_at[k]) $display("[%0d] reg_races CREDIT_ERR: last return %0d cycles after the access start, clear %0d times",
-                                 cycle, k, clear_at[k]);
-  $display("[%0d] reg_races CREDIT_ERR: accesses take about %0d cycles", cycle, span);
+  begin
+    string set_list   = "";
+    string clear_list = "";
+    foreach (set_at[k]) set_list = {set_list, $sformatf(" %0d", k)};
+    foreach (clear_at[k]) clear_list = {clear_list, $sformatf(" %0d", k)};
+    $display("[%0d] reg_races CREDIT_ERR: accesses take about %0d cycles, bit set after last returns at%s, clear after%s cycles from the access start",
+             cycle, span, set_list, clear_list);
+  end
   reg_expect(DEQ_CREDIT_ERR, 0);
 endtask
 
@@ -341,23 +344,27 @@ task automatic rr_credit_limit_at_rest();
   disable_port(port);
 endtask
 
-// Under traffic the limit falls from 32 to 4 at a random point. Every beat
-// out of the count at that moment comes back and the count saturates at 4,
-// so a return beyond the limit is certain when more than four beats were
-// held in the MAC FIFO throughout the access.
+// Under traffic the limit falls from 32 to 4 at a random point, with the MAC
+// at 10, 40 or 100 Gb/s so that the count is near zero, in between or near
+// the limit. Each beat out of the count at the clamp comes back, and the
+// count stays at the new limit, so a return beyond it is certain when a
+// beat was held in the MAC FIFO throughout the access.
 task automatic rr_credit_limit_traffic();
   int port  = RR_CL_PORT;
   int queue = 512 * port + 2;
   int sizes[3] = '{64, 1518, 65};
+  int rates[3] = '{10000, 40000, 100000};
   int data;
 
   for (int trial = 0; trial < RR_CL_TRIALS; trial++) begin
     int     least_held = 1 << 30;
+    int     count_seen;
     bit     writing;
-    enable_port(port, 10000, 32);
+    enable_port(port, rates[trial % 3], 32);
     port_limit[port] = 32;
-    for (int n = 0; n < 40; n++) send(frame_of_size(sizes[n % 3]), 7, queue + n % 3, 0, 0);
-    repeat ($urandom_range(800, 3000)) @(posedge clk);
+    for (int n = 0; n < 80; n++) send(frame_of_size(sizes[n % 3]), 7, queue + n % 3, 0, 0);
+    repeat ($urandom_range(80, 300) * 100000 / rates[trial % 3]) @(posedge clk);
+    reg_peek(DEQ_CREDITS + 4 * port, count_seen);
     writing = 1;
     fork
       begin
@@ -372,7 +379,9 @@ task automatic rr_credit_limit_traffic();
     wait_drain();
     reg_expect(DEQ_CREDITS + 4 * port, 4);
     reg_peek(DEQ_CREDIT_ERR, data);
-    if (least_held > 4 && !data[port]) begin
+    $display("[%0d] reg_races limit trial %0d: MAC at %0d Mb/s, count %0d before the write, at least %0d beats held during it, CREDIT_ERR bit %0d",
+             cycle, trial, rates[trial % 3], count_seen, least_held, data[port]);
+    if (least_held > 0 && !data[port]) begin
       tb_error($sformatf("reg_races limit trial %0d: no credit error after a clamp with %0d beats held",
                          trial, least_held));
     end
