@@ -14,6 +14,7 @@ localparam int XS_DECIDED   = 12;
 int     xs_sent[PORTS];
 int     xs_others[$] = '{0, 1, 3};
 bit     xs_feeding;
+bit     xs_log_on;
 bit     xs_in_frame;
 int     xs_ingress_tag;
 longint xs_last_beat[int];
@@ -23,7 +24,7 @@ always @(posedge clk) begin
   if (rst_n && s_axis_tvalid && s_axis_tready) begin
     if (!xs_in_frame) xs_ingress_tag = int'(s_axis_tdata[8*TAG_BYTE+:32]);
     xs_in_frame = !s_axis_tlast;
-    if (s_axis_tlast) xs_last_beat[xs_ingress_tag] = cycle;
+    if (s_axis_tlast && xs_log_on) xs_last_beat[xs_ingress_tag] = cycle;
   end
 end
 
@@ -248,6 +249,7 @@ task automatic xs_limit_writes();
 endtask
 
 task automatic test_express_share();
+  xs_log_on = 1;
   foreach (xs_others[i]) enable_port(xs_others[i], 10000);
   xs_feeding = 1;
   fork

@@ -77,7 +77,7 @@ task automatic test_ingress_rate();
   for (int p = 0; p < IR_PORTS; p++) begin
     real error = (real'(ir_accepted[p]) - expected) / expected;
     total += ir_accepted[p];
-    $display("[%0d] ingress_rate: in_port %0d accepted %0d frames, %.2f expected at %0d Mb/s (%+.3f%%)", cycle,
+    $display("[%0d] ingress_rate: in_port %0d accepted %0d frames, %.2f expected at %0d Mb/s (%.3f%%)", cycle,
              p, ir_accepted[p], expected, IR_MBPS, 100.0 * error);
     if (error < -0.005 || error > 0.005) begin
       tb_error($sformatf("ingress_rate: in_port %0d accepted %0d frames, expected %.2f", p, ir_accepted[p],
