@@ -141,8 +141,7 @@ endtask
 // Limit writes under express traffic
 // ==========================================================================
 
-// Port 2 holds its credit, so its 2-cell frames stay and fill ten cells of
-// its share while sync frames go on to every port
+// Port 2 holds its only credit, so its 2-cell frames stay and fill its share
 task automatic xs_fill_held(input int frames);
   repeat (frames) xs_send(XS_PORT, 90);
   wait_ingress_empty();
