@@ -247,6 +247,67 @@ task automatic xs_limit_writes();
   reg_write(ADM_EXPRESS_MAX, 2048);
 endtask
 
+// ==========================================================================
+// Limits at their edges
+// ==========================================================================
+
+// Port 2 holds 20 cells again. A pool limit below the cells in use leaves
+// no free cell, an express limit above 9,216 acts as 9,216, and a limit of
+// zero keeps one beat with no bytes.
+task automatic xs_limit_edges();
+  int     held = 10;
+  longint pool_drops;
+  longint share_drops;
+
+  hold_express_port(XS_PORT);
+  xs_fill_held(held);
+  xs_expect_used("edges", 2 * held);
+
+  // Every express frame fails the pool test, which comes before the share
+  pool_drops = bqt_model_stat(STAT_DROP_REASON, 8);
+  reg_write(ADM_EXPRESS_LIM, 8);
+  for (int n = 0; n < 2; n++) begin
+    foreach (xs_others[i]) send(xs_sync(), 15, EXPRESS_BASE + xs_others[i], 7, 0);
+    send(xs_sync(), 15, EXPRESS_BASE + XS_PORT, 7, 0);
+    repeat (XS_GAP) @(posedge clk);
+  end
+  wait_ingress_empty();
+  repeat (200) @(posedge clk);
+  xs_expect_reason("EXPRESS_LIMIT below EXPRESS_USED", 8, pool_drops, 8, 8);
+
+  // N of 144 cells fits the 180 free cells of a 200-cell pool, and S is N,
+  // so the empty ports take frames and the held port does not
+  pool_drops  = bqt_model_stat(STAT_DROP_REASON, 8);
+  share_drops = bqt_model_stat(STAT_DROP_REASON, 10);
+  reg_write(ADM_EXPRESS_LIM, 200);
+  reg_write(ADM_EXPRESS_MAX, 16383);
+  for (int n = 0; n < 2; n++) begin
+    foreach (xs_others[i]) xs_send(xs_others[i]);
+    send(xs_sync(), 15, EXPRESS_BASE + XS_PORT, 7, 0);
+    repeat (XS_GAP) @(posedge clk);
+  end
+  xs_expect_delivered("EXPRESS_MAX_LEN 16383");
+  xs_expect_reason("EXPRESS_MAX_LEN 16383", 8, pool_drops, 0, 0);
+  xs_expect_reason("EXPRESS_MAX_LEN 16383", 10, share_drops, 2, 2);
+
+  // One beat with no bytes, flagged in error, and a share of 12 cells
+  share_drops = bqt_model_stat(STAT_DROP_REASON, 10);
+  reg_write(ADM_EXPRESS_MAX, 0);
+  for (int n = 0; n < 2; n++) begin
+    foreach (xs_others[i]) xs_send(xs_others[i], 90);
+    send(xs_sync(90), 15, EXPRESS_BASE + XS_PORT, 7, 0);
+    repeat (XS_GAP) @(posedge clk);
+  end
+  xs_expect_delivered("EXPRESS_MAX_LEN 0");
+  xs_expect_reason("EXPRESS_MAX_LEN 0", 10, share_drops, 2, 2);
+
+  reg_write(ADM_EXPRESS_MAX, 2048);
+  reg_write(ADM_EXPRESS_LIM, 2048);
+  mac_mbps[XS_PORT] = 10000;
+  repeat (3000) @(posedge clk);
+  xs_expect_used("released at the edges", 0);
+endtask
+
 task automatic test_express_share();
   xs_log_on = 1;
   foreach (xs_others[i]) enable_port(xs_others[i], 10000);
@@ -260,5 +321,6 @@ task automatic test_express_share();
   join
   xs_expect_delivered("beside disables");
   xs_limit_writes();
+  xs_limit_edges();
   drain_and_check();
 endtask
