@@ -56,7 +56,8 @@ endfunction
 // every other cycle and the write lands on or beside a step in every trial.
 // Half the frames go to a WRED queue of a disabled port, whose count stays
 // near a thousand cells, so about half of their outcomes turn on the LFSR
-// value and show which value each decision used.
+// value and show which value each decision used. The first trial writes
+// zero, which stores 1.
 task automatic rr_lfsr_races();
   int     on_queue   = 2;
   int     off_queue  = 10;
@@ -85,7 +86,7 @@ task automatic rr_lfsr_races();
   reg_write(ADM_QCFG + 4 * wred_queue, 1 | (15 << 1) | (profile << 5) | (1 << 9));
 
   for (int trial = 0; trial < RR_LFSR_TRIALS; trial++) begin
-    bit [31:0] written = $urandom | 32'h1;
+    bit [31:0] written = trial == 0 ? 32'h0 : $urandom | 32'h1;
     bit [31:0] value;
 
     rr_sop_cycles.delete();
@@ -123,7 +124,7 @@ task automatic rr_lfsr_races();
     end
     found = -1;
     begin
-      bit [31:0] expected = written;
+      bit [31:0] expected = written == 0 ? 32'h1 : written;
       for (int k = 0; k <= possible; k++) begin
         if (k >= sure && expected == value && found < 0) found = k;
         expected = rr_lfsr_next(expected);
