@@ -92,6 +92,13 @@ task automatic sr_measure(input string name, input int reset_cycles, input bit w
   $display("[%0d] reset_sweep %s: STATUS.ready clear at %.1f and set at %.1f cycles after the release (resolution %.1f cycles, %0d reads), s_axis_tready high after %0d cycles",
            cycle, name, clear_cycles, set_cycles, set_cycles - clear_cycles, polls,
            sr_tready_cycle - sr_release_cycle);
+  // STATUS sits in the APB domain behind a crossing, so the order of tready
+  // and STATUS.ready is reported and not checked
+  if (real'(sr_tready_cycle - sr_release_cycle) < clear_cycles) begin
+    $display("[%0d] reset_sweep %s: s_axis_tready high %.1f to %.1f cycles before STATUS.ready reads set",
+             cycle, name, clear_cycles - real'(sr_tready_cycle - sr_release_cycle),
+             set_cycles - real'(sr_tready_cycle - sr_release_cycle));
+  end
   if (clear_cycles > real'(SR_BOUND)) begin
     tb_error($sformatf("reset_sweep %s: STATUS.ready still clear %.1f cycles after the core reset release, bound %0d",
                        name, clear_cycles, SR_BOUND));
