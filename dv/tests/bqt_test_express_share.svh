@@ -93,18 +93,37 @@ endtask
 
 // The frame is decided while the port is enabled, and the disable lands
 // while its beats still arrive. It must be stored, counted and kept until
-// the port is enabled again.
+// the port is enabled again. In the last trial the port has no credit and
+// three sync frames wait ahead of it, and all four leave in order.
 task automatic xs_disable_mid_frame();
   int       landed = 0;
+  int       waiting;
   longint   done;
   longint   drops;
   int       sops;
+  int       cells;
   bqt_frame f;
 
   for (int trial = 0; trial < XS_TRIALS; trial++) begin
-    enable_port(XS_PORT, 10000);
+    waiting = trial == XS_TRIALS - 1 ? 3 : 0;
+    cells   = 0;
+    if (waiting != 0) begin
+      hold_express_port(XS_PORT);
+      for (int n = 0; n < waiting; n++) begin
+        bqt_frame sync = xs_sync(90);
+        cells += sync.beats();
+        send(sync, 15, EXPRESS_BASE + XS_PORT, 7, 0);
+        xs_sent[XS_PORT]++;
+      end
+      wait_ingress_empty();
+      repeat (200) @(posedge clk);
+    end else begin
+      enable_port(XS_PORT, 10000);
+    end
+
     ingress_idle_percent = 70;
     f = frame_of_size(XS_LONG);
+    cells += f.beats();
     send(f, 15, EXPRESS_BASE + XS_PORT, 7, 0);
     while (f.accept_cycle < 0) @(posedge clk);
     while (cycle < f.accept_cycle + XS_DECIDED + 4 * trial) @(posedge clk);
@@ -117,7 +136,7 @@ task automatic xs_disable_mid_frame();
     else tb_error($sformatf("express_share trial %0d: the disable ended after the last beat", trial));
 
     repeat (1000) @(posedge clk);
-    xs_expect_used($sformatf("disable trial %0d", trial), f.beats());
+    xs_expect_used($sformatf("disable trial %0d", trial), cells);
     drops = bqt_model_stat(STAT_DROP_REASON, 9);
     repeat (2) xs_send(XS_PORT);
     wait_ingress_empty();
@@ -128,8 +147,14 @@ task automatic xs_disable_mid_frame();
                          egress_sops[XS_PORT] - sops, XS_PORT));
     end
 
+    // The MAC FIFO is flushed before the enable
+    mac_fifo[XS_PORT].delete();
+    mac_held[XS_PORT]   = 0;
+    mac_budget[XS_PORT] = 0;
     enable_port(XS_PORT, 10000);
-    while (egress_eops[XS_PORT] == sops && cycle - done < 20000) @(posedge clk);
+    while ((egress_eops[XS_PORT] < sops + waiting + 1 || mac_held[XS_PORT] != 0) && cycle - done < 20000) begin
+      @(posedge clk);
+    end
     repeat (200) @(posedge clk);
     xs_expect_used($sformatf("enable trial %0d", trial), 0);
   end
