@@ -7,6 +7,10 @@ localparam int RR_LFSR_TRIALS  = 40;
 localparam int RR_LFSR_FRAMES  = 96;
 localparam int RR_HWM_TRIALS   = 16;
 localparam int RR_JUMBO_CELLS  = 144;
+// The 112 cells left after the 32 credits are read one every four cycles
+// once the MAC returns credits, so the release falls near 450 cycles
+localparam int RR_RELEASE_FROM = 380;
+localparam int RR_RELEASE_STEP = 8;
 localparam int RR_CE_PORT      = 6;
 localparam int RR_CE_LIMIT     = 8;
 localparam int RR_CL_PORT      = 8;
@@ -165,7 +169,10 @@ task automatic rr_hwm_races();
   int     queue       = 512 * egress_port + 3;
   int     hwm_addr    = ADM_PAIR_STATS + 8 * pair + 4;
   int     ramp_hits      = 0;
+  int     release_after  = 0;
+  int     release_before = 0;
   int     data;
+  longint start;
   longint done;
   bqt_frame ramp;
 
@@ -202,12 +209,33 @@ task automatic rr_hwm_races();
     end
     reg_read(ADM_PAIR + 16 * pair + 'hC, data);
     reg_read(ADM_HEAD_USED, data);
+
+    // A second write around the frame's release, which takes its 144 cells
+    // in one cycle. The mark keeps 144 when the write landed before the
+    // release and 0 when it landed in or after it.
     mac_mbps[egress_port] = 100000;
+    repeat (RR_RELEASE_FROM + RR_RELEASE_STEP * trial) @(posedge clk);
+    start = cycle;
+    reg_write(hwm_addr, 0);
     wait_drain();
+    reg_read(hwm_addr, data);
+    if (data == RR_JUMBO_CELLS) release_after++;
+    else if (data == 0) release_before++;
+    else begin
+      tb_error($sformatf("reg_races HWM trial %0d: HEADROOM_HWM reads %0d after the release, expected 0 or %0d",
+                         trial, data, RR_JUMBO_CELLS));
+    end
+    if (egress_eop_cycle[egress_port] < start && data != 0) begin
+      tb_error($sformatf("reg_races HWM trial %0d: HEADROOM_HWM reads %0d, written after the frame left", trial,
+                         data));
+    end
   end
   $display("[%0d] reg_races HWM: %0d of %0d writes ended while the frame was still being charged", cycle,
            ramp_hits, RR_HWM_TRIALS);
+  $display("[%0d] reg_races HWM: the release came after the write in %0d trials and before it in %0d", cycle,
+           release_after, release_before);
   if (ramp_hits == 0) tb_error("reg_races HWM: no write ended during a headroom charge");
+  if (release_after == 0 || release_before == 0) tb_error("reg_races HWM: writes did not straddle the release");
 
   reg_write(ADM_LOSSLESS, 0);
   reg_write(ADM_SHARED_LIM, 14336);
