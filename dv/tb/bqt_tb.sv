@@ -890,6 +890,10 @@ module bqt_tb;
   `include "bqt_test_pause_toggle.svh"
   `include "bqt_test_express_disabled.svh"
   `include "bqt_test_dwrr_overdraft.svh"
+  `include "bqt_test_reg_races.svh"
+  `include "bqt_test_express_share.svh"
+  `include "bqt_test_ingress_rate.svh"
+  `include "bqt_test_reset_sweep.svh"
   `include "bqt_tb_cover.svh"
   `include "bqt_test_config_race.svh"
   `include "bqt_test_quantum_race.svh"
@@ -946,6 +950,10 @@ module bqt_tb;
       "dwrr_overdraft": test_dwrr_overdraft();
       "config_race":    test_config_race();
       "quantum_race":   test_quantum_race();
+      "reg_races":      test_reg_races();
+      "express_share":  test_express_share();
+      "ingress_rate":   test_ingress_rate();
+      "reset_sweep":    test_reset_sweep();
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
