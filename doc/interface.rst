@@ -219,7 +219,8 @@ with no bytes. A frame exactly at the limit is not in error.
 3.4 Flow control
 ----------------
 
-``s_axis_tready`` is low until STATUS.ready is set (section 9). It can also
+``s_axis_tready`` is low until the core has finished its post-reset sweep
+(section 9). It can also
 fall when the skid buffer is full, when eight frames are between
 their SOP and their decision or write, when no cell can be written in that
 cycle, and to pace frames of one beat to one per slot. At
@@ -1151,8 +1152,11 @@ DROP_COUNT. The port counters include express frames.
 
 After ``rst_n`` is released the core sweeps its RAM-held state (free lists,
 queue state, counts, averages, deficits, buckets, statistics) to its reset
-values, which takes at most 8,400 cycles, and then sets STATUS.ready. Until then
-``s_axis_tready`` is low and core accesses get ``pslverr`` (section 8.1). While
+values, which takes at most 8,400 cycles. At its end the core raises
+``s_axis_tready`` and sets its ready flag, which STATUS.ready shows after the
+flag's synchronizer into the APB domain, so ``s_axis_tready`` can rise a few
+cycles before a read of STATUS sees ready. Until STATUS.ready is set core
+accesses get ``pslverr`` (section 8.1). While
 ``rst_n`` is asserted ``m_axis_tvalid`` and every ``pfc_xoff`` bit are low.
 
 A reset of the core domain alone returns the core and its configuration to
