@@ -65,7 +65,8 @@ are named by their Makefile entry.
        every port within 0.5% at any size from 64 to 9,216 bytes, 148.8 Mpps
        at 64 bytes
      - ``top_line_rate_1`` and ``top_line_rate_6`` (four 25 Gb/s ports, 64
-       bytes, two seeds), ``top_line_rate_2`` (16 ports, 65 bytes),
+       bytes, two seeds), ``top_ingress_rate_1`` (``s_axis_tready`` slot by
+       slot at 148.8 Mpps), ``top_line_rate_2`` (16 ports, 65 bytes),
        ``top_line_rate_3`` (four 25 Gb/s ports, alternating 64 and 65 bytes
        and 9,216 bytes), ``top_line_rate_4`` (16 ports, 64 bytes, every
        service backlogged, service bound), ``top_line_rate_5`` (16 ports,
@@ -239,7 +240,8 @@ after it ends, as given in the following table.
      - Tests
      - Cover points
    * - Power-on from a random start state, sweep, STATUS.ready
-     - Every top-level test
+     - Every top-level test. ``top_reset_sweep_1`` times the sweep against
+       its 8,400-cycle bound after power-on and three core resets
      - None
    * - Core reset alone in mid-traffic, APB access in flight, first access
        after it
@@ -336,15 +338,17 @@ in the following table. A case whose row names no test is a gap.
      - ``top_stats_1`` (reads low then high while counting)
    * - LFSR write and a decision, HEADROOM_HWM write and a headroom change,
        CREDIT_ERR write and a credit error in one cycle
-     - ``top_admission_1`` (LFSR) and ``top_credits_1`` (CREDIT_ERR) with
-       ingress idle. The races themselves are a gap
+     - ``top_reg_races_1`` (each write swept across its event, outcomes of
+       section 10 of the specification for every offset)
    * - Configuration write and a decision
-     - None under traffic. Gap (section 5)
+     - ``top_config_race_1`` (QCFG, SHARED_LIMIT, XOFF_THRESH, HEADROOM and a
+       WRED maximum), ``top_express_share_1`` (EXPRESS_LIMIT and
+       EXPRESS_MAX_LEN)
    * - Length limit write during a frame
      - None. Gap
    * - Topology, quantum or PRIO_MAP write under traffic
-     - ``top_topology_1`` (topology). Quantum and PRIO_MAP writes under
-       traffic are a gap
+     - ``top_topology_1`` (topology), ``top_quantum_race_1`` (queue and
+       service quanta). PRIO_MAP writes under traffic are a gap
    * - ``pfc_pause`` change and frame start, and a scheduling decision
      - ``top_pause_queued_1``, ``top_pause_toggle_1`` (every offset from 0
        to 39 cycles, 0 to 95 in ``make long``) with the assertions
@@ -356,8 +360,9 @@ in the following table. A case whose row names no test is a gap.
    * - ``credit_return`` and a beat read in one cycle, enable write and
        returns, lower limit on an enabled port
      - ``top_credits_1`` (traffic with returns, returns to a disabled port
-       before its enable). Nothing counts a return and a read in one cycle,
-       and a lower limit on an enabled port is a gap
+       before its enable), ``top_reg_races_1`` (lower limit on an enabled
+       port, at rest and under traffic). Nothing counts a return and a read
+       in one cycle
 
 2.8 Further features
 --------------------
@@ -387,7 +392,10 @@ Review.
      - ``top_express_full_1``
    * - Express frames for disabled ports dropped, and a port disabled with
        sync frames waiting, beside enabled ports without sync drops
-     - ``top_express_disabled_1``
+     - ``top_express_disabled_1``, ``top_express_share_1`` (a port disabled
+       between a frame's decision and its last beat, EXPRESS_LIMIT and
+       EXPRESS_MAX_LEN written under express traffic, limits at their
+       edges)
    * - Statistics read while counting, low then high word
      - ``top_stats_1``
    * - A port disabled in the middle of a frame
@@ -542,49 +550,37 @@ review have no test that runs today, or a check weaker than the case needs.
 
    * - Case
      - Status
-   * - Configuration writes racing admission decisions (QCFG, LOSSLESS, pool
-       limits, thresholds, WRED, PORT_CTRL enable), and length-limit writes
-       during a frame
-     - Not checked. Tests keep ingress idle around such writes, because the
-       model applies a write when its APB access ends
-   * - OVERHEAD, quantum and PRIO_MAP writes under traffic
-     - Not tested. Only topology writes run under traffic
-   * - LFSR write against a decision's step, HEADROOM_HWM write against a
-       headroom change, CREDIT_ERR write against a credit error in the same
-       cycle
-     - Each register is written and read with the block idle. The races are
-       not provoked
-   * - A lower credit limit written to an enabled port, and a credit return
-       beside a beat read in one cycle
-     - Not tested as such, and no cover point counts the same-cycle case
+   * - LOSSLESS, PORT_MAX_LEN, the other WRED fields and PORT_CTRL enable
+       written against decisions, and length-limit writes during a frame
+     - Not raced. ``top_config_race_1`` races the other admission settings
+   * - OVERHEAD and PRIO_MAP writes under traffic
+     - Not tested
+   * - Register writes aimed at one core cycle
+     - ``top_reg_races_1`` sweeps each write over a range of cycles, but from
+       the ports it cannot tell an error in the cycle of a clear from one in
+       the cycle after it
+   * - A credit return beside a beat read in one cycle
+     - No cover point counts the same-cycle case
    * - Scheduled and express charge of one port PIR bucket in one cycle
      - ``unit_shp`` drives both at random, but no cover point shows that the
        same-cycle case was hit
-   * - Express share cases of the specification's section 4.7: a port
-       disabled between a frame's decision and its last beat, and
-       EXPRESS_LIMIT or EXPRESS_MAX_LEN written under express traffic
-     - Not tested. ``top_express_disabled_1`` covers a port disabled with
-       frames waiting and enabled again
    * - Admission cover points of reasons 9 and 10
      - ``bqt_cov_admission`` has no bin for reasons 9 and 10. The testbench
        codes an admitted express frame as 9, the same value as a reason-9
        drop, so such a drop is counted in the ``admitted_express`` bin. The
        testbench needs its own code for admitted express frames and bins for
        both reasons
-   * - Ingress ``s_axis_tready`` at 148.8 Mpps
-     - ``top_line_rate_1`` shows 148.81 Mpps with no drop, but no test checks
-       ``s_axis_tready`` slot by slot
+   * - Ingress ``s_axis_tready`` on the 16-port mix
+     - ``top_ingress_rate_1`` checks it slot by slot on four 25 Gb/s ports at
+       64 bytes only
    * - Service bound above 65 bytes
      - Checked at 64 and 65 bytes only, because at 1,518 bytes and above the
        buffer cannot hold a frame for every service at once
    * - Full-length line rate at every size on both port mixes
      - ``line_rate_mix16_large`` (1,518, 9,216 and mixed sizes on 16 ports)
-       has no recorded result. The alternating point of
-       ``line_rate_mix16`` has not completed and the mixed point of
-       ``line_rate_large`` has not run
-   * - Post-reset sweep within 8,400 cycles
-     - Not measured. The testbench polls STATUS until ready is set, with a
-       limit of 6,000 reads that is far above the bound
+       has no recorded result. The alternating point of ``line_rate_mix16``
+       and the mixed point of ``line_rate_large`` run alone as
+       ``line_rate_mix16_alternate`` and ``line_rate_large_mixed``
    * - PRIO_MAP written while frames of a changed queue wait
      - No test. The specification asks software to avoid it and states the
        reorder
