@@ -51,6 +51,14 @@ known failure still runs in ``make test``, which counts it apart.
        ``pfc_xoff`` check is blind for 1,000 cycles after each threshold
        write. ``top_quantum_race_1`` checks quantum writes under traffic for
        loss, order and the shares after them, not decision by decision.
+   * - Concurrent cases without a test
+     - Section 5 of the test plan lists the cases of section 10 of the
+       specification that no test provokes, among them OVERHEAD and PRIO_MAP
+       writes under traffic and a credit return beside a beat read in one
+       cycle. ``top_reg_races_1`` sweeps each register write over a range of
+       cycles, but from the ports it cannot tell an event in the cycle of a
+       clear from one in the cycle after it, and it assumes that a core write
+       has landed when its access completes.
    * - Express decisions of the admission test are checked as a range
      - The express ports of ``top_admission_1`` are held with one credit, and
        the reference model counts the head frame of such a port as possibly
