@@ -97,6 +97,10 @@ module bqt_qm_links
   assert property (link_rd_req.valid |-> ##2 link_rd_rsp.valid)
   else $error("bqt_qm_links: link read not answered two cycles later");
 
+  bqt_qm_link_rsp_from_read :
+  assert property (link_rd_rsp.valid |-> $past(link_rd_req.valid, 2))
+  else $error("bqt_qm_links: link response without a read two cycles earlier");
+
   bqt_qm_link_rd_range :
   assert property (link_rd_req.valid |-> int'(link_rd_req.cell_id) < CELLS)
   else $error("bqt_qm_links: link read of cell %0d beyond the buffer", link_rd_req.cell_id);

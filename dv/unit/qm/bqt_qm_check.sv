@@ -24,7 +24,9 @@ module bqt_qm_check
 
   localparam int WINDOW = 5;
   localparam int STEPS = 2 * WINDOW + 1;
-  localparam int WATCHED = 2 * (WINDOW + 1) + SVC_QUEUES;
+  localparam int QUEUES = int'(cfg_queues(CFG));
+  localparam int MOVED = 2 * (WINDOW + 1);
+  localparam int WATCHED = MOVED + SVC_QUEUES + 1;
 
   // ==========================================================================
   // Reference lists
@@ -113,6 +115,8 @@ module bqt_qm_check
   logic      [    CELL_W-1:0]                         link_model         [int];
   logic      [           1:0]                         link_check_q;
   logic      [           1:0][ CELL_W-1:0]            link_expect_q;
+  logic      [           1:0]                         link_asked_q;
+  int                                                 rotor_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -123,6 +127,8 @@ module bqt_qm_check
       head_asked_q       <= 1'b0;
       watch_valid_q      <= '0;
       link_check_q       <= '0;
+      link_asked_q       <= '0;
+      rotor_q            <= 0;
     end else begin
       event_t now;
       int     service;
@@ -201,20 +207,24 @@ module bqt_qm_check
         end
       end
 
-      // Non-empty bits of the queues that moved lately and of the service
-      // asked for. They reflect pops of t - 2 and enqueues of t - 3, and may
+      // Non-empty bits of the queues that moved lately, of the service asked
+      // for and of one queue in turn, which reaches the queues that stay
+      // quiet. They reflect pops of t - 2 and enqueues of t - 3, and may
       // already show later ones.
       for (int index = 0; index < WATCHED; index++) begin
         int queue;
         bit valid;
         bit may_empty;
         bit may_show;
-        if (index < 2 * (WINDOW + 1)) begin
+        if (index < MOVED) begin
           valid = index % 2 == 0 ? events[index/2].pop : events[index/2].enq;
           queue = index % 2 == 0 ? events[index/2].pop_queue : events[index/2].enq_queue;
-        end else begin
+        end else if (index < MOVED + SVC_QUEUES) begin
           valid = head_req.valid;
-          queue = service * SVC_QUEUES + index - 2 * (WINDOW + 1);
+          queue = service * SVC_QUEUES + index - MOVED;
+        end else begin
+          valid = 1'b1;
+          queue = rotor_q;
         end
         may_empty = 1'b0;
         may_show  = 1'b0;
@@ -231,7 +241,10 @@ module bqt_qm_check
         watch_may_show_q[index]  <= may_show;
       end
 
+      rotor_q <= (rotor_q == QUEUES - 1) ? 0 : rotor_q + 1;
+
       // Links, with a write in the same cycle taken first
+      link_asked_q <= {link_asked_q[0], link_rd_req.valid};
       if (link_wr.valid) link_model[int'(link_wr.cell_id)] = link_wr.next;
       link_check_q[0] <= link_rd_req.valid && link_model.exists(int'(link_rd_req.cell_id));
       link_check_q[1] <= link_check_q[0];
@@ -330,5 +343,9 @@ module bqt_qm_check
             link_expect_q[1]
         )
     );
+
+  bqt_qm_check_link_asked :
+  assert property (link_rd_rsp.valid == link_asked_q[1])
+  else $error("bqt_qm_check: link response valid is %0b", $sampled(link_rd_rsp.valid));
 
 endmodule
