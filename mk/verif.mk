@@ -206,8 +206,11 @@ formal:
 $(FORMAL_DIR)/%.result:
 	@name=$(word 1,$(subst @, ,$*)); task=$(word 2,$(subst @, ,$*)); \
 	 file=$(wildcard formal/*/$(word 1,$(subst @, ,$*)).sby); \
-	 bound=$$(sby --dumpcfg $$file $$task | awk '$$1 == "mode" { mode = $$2 } $$1 == "depth" { depth = $$2 } \
-	   END { print mode, (mode == "prove" ? "unbounded" : "depth-" (depth == "" ? 20 : depth)) }'); \
+	 bound=$$(sby --dumpcfg $$file $$task | awk '/^\[/ { section = $$1; next } \
+	   section == "[options]" && $$1 == "mode" { mode = $$2 } section == "[options]" && $$1 == "depth" { depth = $$2 } \
+	   section == "[engines]" && engine == "" && NF { engine = $$1 } \
+	   END { depth = (depth == "" ? 20 : depth); \
+	     print mode, (mode != "prove" ? "depth-" depth : (engine == "smtbmc" ? "induct-" depth : "unbounded")) }'); \
 	 start=$$(date +%s); \
 	 (cd $$(dirname $$file) && timeout $(FORMAL_TIMEOUT) sby -f -d $(CURDIR)/$(FORMAL_DIR)/$${name}_$$task \
 	   $$(basename $$file) $$task) > $(FORMAL_DIR)/$*.log 2>&1; \
