@@ -529,6 +529,20 @@ module bqt_qm
       s3_q.valid && s3_q.kind == OP_POP && s3_q.queue_index == s2_q.queue_index)
   else $error("bqt_qm: enqueue waits for a head that no pop supplies");
 
+  bqt_qm_head_wait_taken :
+  assert property (s2_q.valid && s2_q.kind == OP_ENQ && s2_q.state.count > CNT_W'(1) &&
+      s3_q.valid && s3_q.kind == OP_POP && s3_q.queue_index == s2_q.queue_index |->
+      s2_q.head_wait)
+  else $error("bqt_qm: enqueue behind a pop of queue %0d does not wait for the new head",
+              s2_q.queue_index);
+
+  bqt_qm_match_in_step :
+  assert property (s1_q.valid |->
+      match_q[2] == (s2_q.valid && s2_q.queue_index == s1_q.queue_index) &&
+      match_q[3] == (s3_q.valid && s3_q.queue_index == s1_q.queue_index) &&
+      match_q[4] == (s4_q.valid && s4_q.queue_index == s1_q.queue_index))
+  else $error("bqt_qm: forwarding match out of step with the pipeline");
+
   // Results
   bqt_qm_desc_order :
   assert property (pop_req.valid |-> ##4 desc.valid && desc.queue == $past(pop_req.queue, 4))
