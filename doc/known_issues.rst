@@ -81,15 +81,16 @@ known failure still runs in ``make test``, which counts it apart.
        macros states it. The proofs read the RAM models with the synthesis
        macro set, where a read that meets a write returns the old word, so
        only simulation would catch a design that relies on such a read.
-   * - Queue manager list proofs are bounded
-     - The link-table and allocator proofs are unbounded. The order,
-       head-view and two-service head-view proofs hold to 23, 21 and 28
-       steps. The sweep takes 10 steps with one service and 18 with two, so
-       they cover 13, 11 and 10 cycles of traffic, enough to fill a queue
-       with all four packets but not to drain and refill it. Deeper runs grow
-       about 2.5 times a step, and an induction with list invariants did not
-       finish. The same properties run as concurrent assertions in the queue
-       manager's unit testbench.
+   * - Queue manager list proofs at a small size
+     - The order, head-view and two-service head-view proofs are unbounded,
+       by induction of length one, but only at four cells and four queues
+       with narrow lengths and attributes. Their invariants name the queue
+       manager's pipeline registers and RAM arrays, so a renamed register or
+       a changed queue-state layout fails the proof until the invariants
+       follow. The invariants run only in the proof. The order, head-view,
+       non-empty and link checks they support run as concurrent assertions in
+       the queue manager's unit testbench.
+
    * - Coverage is not in CI
      - ``make coverage`` has not completed a full run. From 20 of its runs it
        measured 97.7% of the RTL's lines and 96.2% of its branches, with 68
