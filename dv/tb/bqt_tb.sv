@@ -237,12 +237,11 @@ module bqt_tb;
     $display("[%0d] pfc_xoff bit checks %0d (%0d asserted), counter reads checked by range %0d", cycle,
              bqt_model_stat(STAT_XOFF_CHECKED, 0), bqt_model_stat(STAT_XOFF_ASSERTED, 0),
              bqt_model_stat(STAT_RANGE_READS, 0));
-    if (error_count == 0) begin
-      $display("TEST %s PASSED", test_name);
-      $finish;
-    end else begin
-      $fatal(1, "TEST %s FAILED with %0d errors", test_name, error_count);
-    end
+    // A failed test still ends with $finish, so that the coverage build writes
+    // its data. Its $error lines give the simulator's failing exit status.
+    if (error_count == 0) $display("TEST %s PASSED", test_name);
+    else $error("TEST %s FAILED with %0d errors", test_name, error_count);
+    $finish;
   endtask
 
   // ==========================================================================
@@ -913,35 +912,38 @@ module bqt_tb;
     power_on();
     wait_core_ready();
 
+    // Each test runs in a fork of its own, so that Verilator makes it a C++
+    // function of its own. With every test in one function, the C++ compiler
+    // takes most of an hour over it.
     case (test_name)
-      "smoke":          test_smoke();
-      "random_traffic": test_random_traffic();
-      "express":        test_express();
-      "errors":         test_errors();
-      "admission":      test_admission();
-      "resets":         test_resets();
-      "pause_queued":   test_pause_queued();
-      "release_burst":  test_release_burst();
-      "sync_credit":    test_sync_credit();
-      "sync_jumbo":     test_sync_jumbo();
-      "express_cap":    test_express_cap();
-      "credits":        test_credits();
-      "express_full":   test_express_full();
-      "stats":          test_stats();
-      "cut_rule":       test_cut_rule();
-      "disable_mid_frame": test_disable_mid_frame();
-      "vmiss":          test_vmiss();
-      "line_rate":      test_line_rate();
-      "shaping":        test_shaping();
-      "lossless":       test_lossless();
-      "pause":          test_pause();
-      "reset_domains":  test_reset_domains();
-      "topology":       test_topology();
-      "table_edges":    test_table_edges();
-      "sched_work":     test_sched_work();
-      "pause_toggle":   test_pause_toggle();
-      "express_disabled": test_express_disabled();
-      "dwrr_overdraft": test_dwrr_overdraft();
+      "smoke":          fork test_smoke(); join
+      "random_traffic": fork test_random_traffic(); join
+      "express":        fork test_express(); join
+      "errors":         fork test_errors(); join
+      "admission":      fork test_admission(); join
+      "resets":         fork test_resets(); join
+      "pause_queued":   fork test_pause_queued(); join
+      "release_burst":  fork test_release_burst(); join
+      "sync_credit":    fork test_sync_credit(); join
+      "sync_jumbo":     fork test_sync_jumbo(); join
+      "express_cap":    fork test_express_cap(); join
+      "credits":        fork test_credits(); join
+      "express_full":   fork test_express_full(); join
+      "stats":          fork test_stats(); join
+      "cut_rule":       fork test_cut_rule(); join
+      "disable_mid_frame": fork test_disable_mid_frame(); join
+      "vmiss":          fork test_vmiss(); join
+      "line_rate":      fork test_line_rate(); join
+      "shaping":        fork test_shaping(); join
+      "lossless":       fork test_lossless(); join
+      "pause":          fork test_pause(); join
+      "reset_domains":  fork test_reset_domains(); join
+      "topology":       fork test_topology(); join
+      "table_edges":    fork test_table_edges(); join
+      "sched_work":     fork test_sched_work(); join
+      "pause_toggle":   fork test_pause_toggle(); join
+      "express_disabled": fork test_express_disabled(); join
+      "dwrr_overdraft": fork test_dwrr_overdraft(); join
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
