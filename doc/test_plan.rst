@@ -339,17 +339,22 @@ points in ``make test`` but does not report them.
 
 ``make coverage`` runs every test of ``make test`` under Verilator with the
 same seeds and arguments and measures the lines and branches of ``rtl/``. The
-goal is 90% of each, over the whole design. The target fails on a run that
-fails, unless the test is a known issue, on a missing run, and on a missing
-summary.
+goal is 90% of each, over the whole design.
+
+A test gives one verdict in both simulators. Under Verilator an error does not
+stop the run, as in the simulator, so a failing test still prints its verdict,
+ends with ``$finish`` and writes its coverage data. A run passes when it exits
+cleanly with no ``%Error`` or ``%Fatal`` line in its log, and a top-level run
+must also print its ``PASSED`` line. The target fails on a run that fails, on
+a known failure of ``make test`` that passes here or writes no data, on a
+missing run, on a run past its time limit and on a missing summary. The data of
+a known failure is merged with the rest.
 
 Verilator draws its random numbers from another generator than the simulator,
 so a test under Verilator sees other frame choices and orders than the same
-test and seed in ``make test``. A test whose verdict depends on that stream
-is a known issue. The known failures of ``make test`` are also known failures
-here. The assertion sections of the RTL are compiled and measured
-with the rest of ``rtl/``. The following table lists the exclusions from the
-measured code.
+test and seed in ``make test``. The assertion sections of the RTL are
+compiled and measured with the rest of ``rtl/``. The following table lists
+the exclusions from the measured code.
 
 .. list-table::
    :header-rows: 1
@@ -361,6 +366,8 @@ measured code.
      - They are constant functions, run at elaboration to size the design and
        pick RAM macros. Verilator still gives them coverage points for every
        parameter set, and none can be hit at run time
+   * - The testbench, the unit testbenches and the RAM macro models
+     - Only ``rtl/`` is measured. Their cover points are still counted
 
 5. Gaps
 =======

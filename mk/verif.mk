@@ -66,75 +66,120 @@ COV_DIR       := $(BUILD)/verif/coverage
 COV_GOAL      := 90
 COV_JOBS      ?= $(shell nproc)
 COV_UNITS     := adm calloc cbuf common deq qm regs sched shp top
-# The tests make one generated file of the top-level testbench over 13 MB,
-# which the C++ compiler takes most of an hour to optimize. Unoptimized it
-# builds in minutes, and the longest run (reset_domains) takes about 11.
-COV_VERILATOR := verilator --binary --timing --assert -Wno-fatal --timescale 1ps/1ps \
-                 --coverage-line --coverage-user -j $(COV_JOBS) -CFLAGS -O0
-COV_RUN_ARGS  := +verilator+rand+reset+2
+COV_VERILATOR := verilator --cc --exe --main --timing --assert -Wno-fatal --timescale 1ps/1ps \
+                 --coverage-line --coverage-user --prefix Vcov
+# Generated code that runs once is compiled unoptimized, the rest at COV_OPT
+COV_OPT       := -O1
+# Errors do not stop a run, so a failing test still reaches its verdict and
+# writes its data
+COV_RUN_ARGS  := +verilator+rand+reset+2 +verilator+error+limit+1000000
+COV_FAIL_LINE := ^%(Error|Fatal)
 COV_TIMEOUT   ?= 1800
-COV_TOP_BIN   := $(COV_DIR)/top/Vbqt_tb
+COV_TOP_BIN   := $(COV_DIR)/top/Vcov
 # Files whose cover properties and covergroups the report expects to find
 COV_POINT_FILES := $(wildcard dv/tb/*.svh rtl/*/*.sv)
-# Tests that fail only in the coverage build, none today
+# Tests whose verdict here differs from the simulator's, none today
 COV_KNOWN_FAIL :=
-# The longest runs go first, so that the short ones fill the other jobs
-COV_FIRST     := top_reset_domains_1 top_pause_queued_1 top_shaping_1 top_lossless_1 top_topology_1 top_vmiss_1
+# The longest runs under Verilator, longest first, so that the short ones
+# fill the other jobs at the end
+COV_FIRST     := top_reset_domains_1 top_pause_toggle_1 top_line_rate_4 top_line_rate_3 top_line_rate_2 \
+                 top_pause_1 top_shaping_1 top_line_rate_5 top_line_rate_1 top_lossless_1 top_line_rate_6 \
+                 top_pause_queued_1 top_vmiss_1 top_express_1 top_topology_1
 # The test lists may follow this file in the Makefile, so these expand late
 COV_ALL        = $(TOP_NAMES:%=top_%) $(UNIT_NAMES:%=unit_%)
-COV_RESULTS    = $(foreach name,$(filter $(COV_ALL),$(COV_FIRST)) $(filter-out $(COV_FIRST),$(COV_ALL)),$(COV_DIR)/$(name).dat)
+COV_RESULTS    = $(foreach name,$(filter $(COV_ALL),$(COV_FIRST)) $(filter-out $(COV_FIRST),$(COV_ALL)),$(COV_DIR)/$(name).result)
 
 # Runs start as soon as their binary is built. A binary that fails to build
 # leaves its runs without a result, which the report counts as a failure.
 coverage:
-	@rm -f $(COV_RESULTS) $(COV_DIR)/*.result
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(COV_JOBS) $(COV_RESULTS) || true
+	@rm -f $(COV_DIR)/*.result $(COV_DIR)/*.dat
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(if $(COV_JOBS),-j$(COV_JOBS)) \
+	   $(COV_TOP_BIN) $(COV_RESULTS) || true
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-report
 
-# Builds
+# ============================================================================
+# Coverage builds
+# ============================================================================
+
 COV_SOURCES   := $(wildcard rtl/*/*.sv rtl/*.f dv/macros/*.v dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/tests/*.svh dv/model/*)
 COV_EXCLUDE   := $(COV_DIR)/exclude.vlt
+
+# Unit binaries are kept between runs
+.PRECIOUS: $(COV_DIR)/unit_%/Vcov
 
 # Exclusions
 # Functions that return int or longint are constant functions, run only at
 # elaboration to size the design and pick RAM macros. Verilator still gives
 # them coverage points for every parameter set, none of which can be hit.
+# The testbench and unit testbenches count no lines, because only rtl/ is
+# measured. Their cover points stay.
+COV_DV_FILES  := */tests/* */bqt_tb.sv */bqt_tb_pkg.sv */bqt_tb_axis_check.sv */unit/* */macros/* fake*.v
+
 $(COV_EXCLUDE): $(wildcard rtl/*/*.sv)
 	@mkdir -p $(@D)
 	@echo '`verilator_config' > $@
+	@for pattern in $(COV_DV_FILES:%='%'); do echo "coverage_off -file \"$$pattern\""; done >> $@
 	@awk 'FNR == 1 { inside = 0 } \
 	  /^[[:space:]]*function[[:space:]]+(automatic[[:space:]]+)?(int|integer|longint)([[:space:]]|$$)/ { start = FNR; inside = 1 } \
 	  inside && /^[[:space:]]*endfunction/ { printf "coverage_off -file \"*%s\" -lines %d-%d\n", FILENAME, start, FNR; inside = 0 }' \
 	  $^ >> $@
 
+# Compile the C++ of folder $(1) in the jobs of this make
+cov_compile = $(MAKE) --no-print-directory -C $(1) -f Vcov.mk OPT_FAST=$(COV_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(COV_OPT) \
+                $(notdir $(2)) >> $(1)/build.log 2>&1 || { tail -20 $(1)/build.log; false; }
+
 $(COV_TOP_BIN): $(COV_SOURCES) $(COV_EXCLUDE)
-	@mkdir -p $(@D)
-	$(COV_VERILATOR) --top-module bqt_tb -Mdir $(@D) -o $(@F) $(COV_EXCLUDE) \
-	  -F rtl/bqt_top.f -F dv/macros/macros.f -F dv/tb/bqt_tb.f $(MODEL_C) rtl/bqt_lint.vlt \
-	  > $(@D)/build.log 2>&1 || (tail -20 $(@D)/build.log; false)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@echo "coverage: building the top-level testbench"
+	@$(COV_VERILATOR) --top-module bqt_tb -Mdir $(@D) -o $(@F) $(COV_EXCLUDE) \
+	  -F rtl/bqt_top.f -F dv/macros/macros.f -F dv/tb/bqt_tb.f $(MODEL_C:%=$(CURDIR)/%) rtl/bqt_lint.vlt \
+	  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; false; }
+	+@$(call cov_compile,$(@D),$@)
 
-$(COV_DIR)/unit_%/Vtb: $(COV_SOURCES) $(COV_EXCLUDE) $(wildcard dv/unit/*/*)
-	@mkdir -p $(@D)
-	$(COV_VERILATOR) --top-module $(word 2,$(UNIT_$*)) -Mdir $(@D) -o $(@F) $(COV_EXCLUDE) \
+$(COV_DIR)/unit_%/Vcov: $(COV_SOURCES) $(COV_EXCLUDE) $(wildcard dv/unit/*/*)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@$(COV_VERILATOR) --top-module $(word 2,$(UNIT_$*)) -Mdir $(@D) -o $(@F) $(COV_EXCLUDE) \
 	  -f $(word 1,$(UNIT_$*)) $(wordlist 4,9,$(UNIT_$*)) rtl/bqt_lint.vlt \
-	  > $(@D)/build.log 2>&1 || (tail -20 $(@D)/build.log; false)
+	  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; false; }
+	+@$(call cov_compile,$(@D),$@)
 
-# Runs, with the seeds of the tests. A run past the time-out fails.
-$(COV_DIR)/top_%.dat: $(COV_TOP_BIN)
-	@if timeout $(COV_TIMEOUT) $(COV_TOP_BIN) +TEST=$(word 1,$(TOP_$*)) +verilator+seed+$(word 2,$(TOP_$*)) $(COV_RUN_ARGS) \
-	    +verilator+coverage+file+$@ $(wordlist 3,9,$(TOP_$*)) > $(COV_DIR)/top_$*.log 2>&1 \
-	    && grep -q PASSED $(COV_DIR)/top_$*.log; then echo pass; else echo fail; fi > $(COV_DIR)/top_$*.result
-	@echo "top_$*: $$(cat $(COV_DIR)/top_$*.result)"
+# ============================================================================
+# Coverage runs
+# ============================================================================
 
-$(COV_DIR)/unit_%.dat: $(COV_DIR)/unit_%/Vtb
-	@if timeout $(COV_TIMEOUT) $< +verilator+seed+$(word 3,$(UNIT_$*)) $(COV_RUN_ARGS) +verilator+coverage+file+$@ \
-	    > $(COV_DIR)/unit_$*.log 2>&1; then echo pass; else echo fail; fi > $(COV_DIR)/unit_$*.result
-	@echo "unit_$*: $$(cat $(COV_DIR)/unit_$*.result)"
+# Each run writes one result line: its verdict, and "no data" when it wrote
+# no coverage. A run passes on a clean exit with no error line in its log,
+# and a top-level run also needs the closing word of the testbench. A run past
+# the time-out fails.
+cov_run = rm -f $(COV_DIR)/$(1).dat; start=$$(date +%s); \
+          timeout $(COV_TIMEOUT) $(2) $(COV_RUN_ARGS) +verilator+coverage+file+$(COV_DIR)/$(1).dat \
+            > $(COV_DIR)/$(1).log 2>&1; \
+          status=$$?; verdict=fail; \
+          if [ $$status -eq 0 ] && ! grep -Eq '$(COV_FAIL_LINE)' $(COV_DIR)/$(1).log \
+             $(if $(3),&& grep -q '$(3)' $(COV_DIR)/$(1).log); then verdict=pass; fi; \
+          [ $$status -eq 124 ] && verdict="fail (time-out)"; \
+          [ -s $(COV_DIR)/$(1).dat ] || verdict="$$verdict, no data"; \
+          echo "$$verdict" > $(COV_DIR)/$(1).result; \
+          cpu=$$(sed -n 's/^- Verilator: cpu \([0-9.]*\) s.*/\1/p' $(COV_DIR)/$(1).log); \
+          echo "$(1): $$verdict in $$(($$(date +%s) - start)) s$${cpu:+, CPU $$cpu s}"
 
-# Merge and report on rtl/ only
+$(COV_DIR)/top_%.result: $(COV_TOP_BIN)
+	@$(call cov_run,top_$*,$(COV_TOP_BIN) +TEST=$(word 1,$(TOP_$*)) +verilator+seed+$(word 2,$(TOP_$*)) \
+	   $(wordlist 3,9,$(TOP_$*)),PASSED)
+
+$(COV_DIR)/unit_%.result: $(COV_DIR)/unit_%/Vcov
+	@$(call cov_run,unit_$*,$< +verilator+seed+$(word 3,$(UNIT_$*)))
+
+# ============================================================================
+# Coverage report
+# ============================================================================
+
+# Merge and report on rtl/ only. A known failure must fail here too and still
+# write its data, and every other run must pass.
 coverage-report:
 	@command -v lcov > /dev/null || { echo "coverage: lcov is not installed"; exit 1; }
-	@verilator_coverage --write $(COV_DIR)/merged.dat $(wildcard $(COV_RESULTS))
+	@$(if $(wildcard $(COV_ALL:%=$(COV_DIR)/%.dat)),true,echo "coverage: no coverage data"; exit 1)
+	@verilator_coverage --write $(COV_DIR)/merged.dat $(wildcard $(COV_ALL:%=$(COV_DIR)/%.dat))
 	@verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat
 	@rm -rf $(COV_DIR)/annotate
 	@verilator_coverage --annotate $(COV_DIR)/annotate --annotate-all $(COV_DIR)/merged.dat > /dev/null
@@ -151,12 +196,12 @@ coverage-report:
 	@$(PYTHON) dv/tb/cover_report.py --data $(COV_DIR)/merged.dat $(COV_POINT_FILES) > $(COV_DIR)/cover.txt; \
 	 echo $$? > $(COV_DIR)/cover.status; \
 	 grep "^cover:" $(COV_DIR)/cover.txt
-	@fails=0; for name in $(TOP_NAMES:%=top_%) $(UNIT_NAMES:%=unit_%); do \
-	   state=$$(cat $(COV_DIR)/$$name.result 2>/dev/null || echo missing); \
-	   if [ "$$state" != pass ]; then \
-	     if [[ " $(KNOWN_FAIL) $(COV_KNOWN_FAIL) " == *" $$name "* ]]; then echo "$$name: $$state (known issue)"; \
-	     else echo "$$name: $$state"; fails=$$((fails + 1)); fi; \
-	   fi; \
+	@fails=0; for name in $(COV_ALL); do \
+	   state=$$(cat $(COV_DIR)/$$name.result 2>/dev/null || echo "did not run"); \
+	   if [[ " $(KNOWN_FAIL) $(COV_KNOWN_FAIL) " == *" $$name "* ]]; then \
+	     if [ "$$state" = fail ]; then echo "$$name: fail (known issue)"; \
+	     else echo "$$name: $$state, but listed as a known failure"; fails=$$((fails + 1)); fi; \
+	   elif [ "$$state" != pass ]; then echo "$$name: $$state"; fails=$$((fails + 1)); fi; \
 	 done; \
 	 total=$$(lcov --summary $(COV_DIR)/all.info --branch-coverage 2>/dev/null \
 	   | awk '/(lines|branches)\.+:/ { sub("%", "", $$2); print $$2 }'); \
