@@ -85,14 +85,14 @@ RESULTS    := $(UNIT_NAMES:%=$(LOG)/unit_%.result) $(TOP_NAMES:%=$(LOG)/top_%.re
 
 all: lint elab frames-check test
 
-# The test summary comes last, so its line closes the output
+# The proofs, mutants, tests and coverage run side by side in the jobs of
+# this make, and each prints its output whole when it ends
 ci:
 	$(MAKE) --no-print-directory lint
 	$(MAKE) --no-print-directory elab
 	$(MAKE) --no-print-directory frames-check
-	$(MAKE) --no-print-directory formal
-	$(MAKE) --no-print-directory mutants
-	$(MAKE) --no-print-directory test
+	$(MAKE) --no-print-directory -k --output-sync=recurse FORMAL_JOBS= MUTANT_JOBS= COV_JOBS= \
+	  formal mutants coverage test
 
 # ============================================================================
 # Lint

@@ -5,7 +5,8 @@
 
 .PHONY: mutants coverage coverage-report formal
 
-# The Makefile keeps its own default goal
+# The Makefile keeps its own default goal. A job count left empty (X_JOBS=)
+# takes the jobs of the calling make.
 VERIF_DEFAULT_GOAL := $(.DEFAULT_GOAL)
 
 # Command of a Makefile test by name (top_smoke_1, unit_qm), $(2) extra arguments
@@ -45,7 +46,7 @@ mutant_test    = $(if $(filter base_%,$(1)),$(1:base_%=%),$(if $(findstring @,$(
 
 mutants:
 	@rm -f $(MUTANT_RESULTS)
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(MUTANT_JOBS) $(MUTANT_RESULTS) || true
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(if $(MUTANT_JOBS),-j$(MUTANT_JOBS)) $(MUTANT_RESULTS) || true
 	@$(PYTHON) dv/mutants/summary.py --table $(MUTANT_TABLE) --dir $(MUTANT_DIR)
 
 # The test ends at its tenth error, which only shortens a failing run. A
@@ -236,7 +237,7 @@ formal:
 	 done; \
 	 [ -n "$$tasks" ] || { echo "formal: no proof files"; exit 1; }; \
 	 echo $$tasks | wc -w > $(FORMAL_DIR)/expected; \
-	 $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k -j$(FORMAL_JOBS) $$tasks || true
+	 $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(if $(FORMAL_JOBS),-j$(FORMAL_JOBS)) $$tasks || true
 	@printf '%-24s %-6s %-10s %-8s %s\n' proof mode bound status seconds
 	@cat $(FORMAL_DIR)/*.result
 	@ran=$$(cat $(FORMAL_DIR)/*.result | wc -l); expected=$$(cat $(FORMAL_DIR)/expected); \
