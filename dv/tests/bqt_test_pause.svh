@@ -268,6 +268,14 @@ task automatic test_pause();
   pause_expect_model("0 and 1 paused after release", 8'h03);
   pause_free(8'h00, 2000);
 
+  // Every priority paused for four cycles only, after which the port must
+  // share as before
+  pause_free(8'hFF, 4);
+  pfc_pause[PAUSE_PORT] <= 8'h00;
+  repeat (2000) @(posedge clk);
+  pause_measure("after a short pause", measure);
+  pause_expect_model("after a short pause", 8'h00);
+
   feed_stop();
   sample_touched_queues(32);
   fast_drain();
