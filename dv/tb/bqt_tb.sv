@@ -890,6 +890,8 @@ module bqt_tb;
   `include "bqt_test_express_disabled.svh"
   `include "bqt_test_dwrr_overdraft.svh"
   `include "bqt_tb_cover.svh"
+  `include "bqt_test_config_race.svh"
+  `include "bqt_test_quantum_race.svh"
 
   initial begin
     string path;
@@ -944,6 +946,8 @@ module bqt_tb;
       "pause_toggle":   fork test_pause_toggle(); join
       "express_disabled": fork test_express_disabled(); join
       "dwrr_overdraft": fork test_dwrr_overdraft(); join
+      "config_race":    fork test_config_race(); join
+      "quantum_race":   fork test_quantum_race(); join
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
