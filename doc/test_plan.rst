@@ -434,7 +434,7 @@ cycles. The points are listed in the following table.
      - Event
    * - Admission outcomes
      - ``bqt_cov_admission`` bins ``admitted``, ``admitted_express`` and one
-       per drop reason 1 to 8. Reasons 9 and 10 have no bin (section 5)
+       per drop reason 1 to 10
      - One sample per admission decision
    * - Admission outcomes per color
      - ``bqt_cov_admission_color``, cross of the four colors with admitted
@@ -572,12 +572,6 @@ review have no test that runs today, or a check weaker than the case needs.
        EXPRESS_LIMIT or EXPRESS_MAX_LEN written under express traffic
      - Not tested. ``top_express_disabled_1`` covers a port disabled with
        frames waiting and enabled again
-   * - Admission cover points of reasons 9 and 10
-     - ``bqt_cov_admission`` has no bin for reasons 9 and 10. The testbench
-       codes an admitted express frame as 9, the same value as a reason-9
-       drop, so such a drop is counted in the ``admitted_express`` bin. The
-       testbench needs its own code for admitted express frames and bins for
-       both reasons
    * - Ingress ``s_axis_tready`` at 148.8 Mpps
      - ``top_line_rate_1`` shows 148.81 Mpps with no drop, but no test checks
        ``s_axis_tready`` slot by slot

@@ -45,8 +45,10 @@ end
 // Admission outcomes
 // ==========================================================================
 
-// Outcome codes: the drop reason, 0 for an admitted regular frame and 9 for
-// an admitted express frame
+// Outcome codes: the drop reason, 0 for an admitted regular frame and a code
+// above every reason for an admitted express frame
+localparam int COVER_EXPRESS_ADMITTED = 1 << bqt_pkg::REASON_W;
+
 covergroup bqt_cov_admission;
   cp_outcome: coverpoint cover_outcome {
     bins admitted          = {0};
@@ -58,7 +60,9 @@ covergroup bqt_cov_admission;
     bins headroom          = {6};
     bins express_fifo      = {7};
     bins express_pool      = {8};
-    bins admitted_express  = {9};
+    bins express_port      = {9};
+    bins express_share     = {10};
+    bins admitted_express  = {COVER_EXPRESS_ADMITTED};
   }
 endgroup
 
@@ -101,7 +105,7 @@ always @(posedge clk) begin
     while (cover_sops.size() != 0 && cover_sop.qid != u_dut.in_stat.qid) cover_sop = cover_sops.pop_front();
     if (cover_sop.qid == u_dut.in_stat.qid) begin
       cover_color   = int'(cover_sop.color);
-      cover_outcome = u_dut.in_stat.accepted ? (int'(u_dut.in_stat.qid) >= EXPRESS_BASE ? 9 : 0) :
+      cover_outcome = u_dut.in_stat.accepted ? (int'(u_dut.in_stat.qid) >= EXPRESS_BASE ? COVER_EXPRESS_ADMITTED : 0) :
           int'(u_dut.in_stat.reason);
       cover_headroom_busy = bqt_model_stat(STAT_POOL_USED, 1) != 0;
       cover_sop_valid <= 1'b1;
