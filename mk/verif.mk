@@ -83,9 +83,9 @@ COV_POINT_FILES := $(wildcard dv/tb/*.svh rtl/*/*.sv)
 COV_KNOWN_FAIL :=
 # The longest runs under Verilator, longest first, so that the short ones
 # fill the other jobs at the end
-COV_FIRST     := top_reset_domains_1 top_pause_toggle_1 top_line_rate_4 top_line_rate_3 top_line_rate_2 \
-                 top_pause_1 top_shaping_1 top_line_rate_5 top_line_rate_1 top_lossless_1 top_line_rate_6 \
-                 top_pause_queued_1 top_vmiss_1 top_express_1 top_topology_1
+COV_FIRST     := top_pause_1 top_reset_domains_1 top_pause_toggle_1 top_line_rate_3 top_line_rate_4 \
+                 top_line_rate_2 top_quantum_race_1 top_line_rate_6 top_line_rate_1 top_line_rate_5 \
+                 top_pause_queued_1 top_shaping_1 top_dwrr_overdraft_1 top_lossless_1
 # The test lists may follow this file in the Makefile, so these expand late
 COV_ALL        = $(TOP_NAMES:%=top_%) $(UNIT_NAMES:%=unit_%)
 COV_RESULTS    = $(foreach name,$(filter $(COV_ALL),$(COV_FIRST)) $(filter-out $(COV_FIRST),$(COV_ALL)),$(COV_DIR)/$(name).result)
