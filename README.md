@@ -69,9 +69,9 @@ make elab         # synthesis reads the design: no latch, loop or bad driver
 make test         # unit and top-level tests in the simulator
 make formal       # proofs of the allocator and the queue lists
 make mutants      # the planted faults of dv/mutants/mutants.tsv
-make ci           # the targets above, as CI runs them (.ci/run)
-make long         # full-length line-rate, shaping, lossless, pause and topology runs
 make coverage     # line, branch and cover-point coverage with Verilator
+make ci           # lint, elab, frame check, then formal, mutants, coverage and test side by side (.ci/run)
+make long         # full-length line-rate, shaping, lossless, pause and topology runs
 make synth        # full-size synthesis at the slow corner
 make pnr          # synthesis, layout and equivalence of each unit at a small size
 make gate-reset   # the synthesized top at that size leaves reset from unknown state
