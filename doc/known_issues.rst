@@ -91,13 +91,14 @@ known failure still runs in ``make test``, which counts it apart.
        non-empty and link checks they support run as concurrent assertions in
        the queue manager's unit testbench.
 
-   * - Coverage is not in CI
-     - ``make coverage`` has not completed a full run. From 20 of its runs it
-       measured 97.7% of the RTL's lines and 96.2% of its branches, with 68
-       of 78 cover points hit, and the newer tests have not been measured.
-       A test that ends in a failure writes no coverage data. CI runs lint,
-       the structural check, the frame-library check, ``make formal``,
-       ``make mutants`` and ``make test``.
+   * - Slow translation of the coverage testbench
+     - Verilator takes about 200 s of CPU to turn the top-level testbench into
+       C++ for ``make coverage``, up from 37 s before the configuration and
+       quantum race tests were added. The cause has not been found. Each test
+       runs in a process of its own (``fork``) so that its code lands in a
+       function of its own, and a new test must be added to the case list of
+       the testbench in the same form.
+
    * - Mutant draws leave out the scheduler and shaper
      - Row m33 was drawn in place of m18, from the statistics file that held
        it. Rows m34 to m41 were drawn from lines changed after the previous
