@@ -94,10 +94,10 @@ known failure still runs in ``make test``, which counts it apart.
    * - Slow translation of the coverage testbench
      - Verilator takes about 200 s of CPU to turn the top-level testbench into
        C++ for ``make coverage``, up from 37 s before the configuration and
-       quantum race tests were added. The cause has not been found. Each test
-       runs in a process of its own (``fork``) so that its code lands in a
-       function of its own, and a new test must be added to the case list of
-       the testbench in the same form.
+       quantum race tests were added. The cause has not been found. Each test's
+       call in the testbench's case list is wrapped in ``fork`` and ``join``,
+       so that Verilator gives its code a C++ function of its own, and a new
+       test must be added in the same form.
 
    * - Mutant draws leave out the scheduler and shaper
      - Row m33 was drawn in place of m18, from the statistics file that held
