@@ -208,7 +208,8 @@ with cycle *t* the first cycle of the site stage.
      - Work
    * - *t* - 1
      - P
-     - Port pick from the registered readiness, the pause sample taken
+     - Port pick from readiness terms registered in the cycle before, the
+       pause sample taken
    * - *t*, *t* + 1
      - S1, S2
      - Site search in groups of 16, then the pick and the site table read
@@ -223,41 +224,91 @@ with cycle *t* the first cycle of the site stage.
        lengths
    * - *t* + 5
      - C1
-     - Pop, shaper charge, descriptor count, site work rewrite, deficit
-       charges
+     - Pop, shaper charge, descriptor count, site work rewrite, deficits
+       less the frame length
    * - *t* + 6
      - C2
-     - Turn ends, site and service table writes, site pointers, port free
+     - Deficit charges, turn ends, site and service table writes, site
+       pointers, port free
 
-The port's next pick can be in cycle *t* + 7. By then the descriptor count
-holds the commit, the port PIR conformance reflects the charge, and the port
-work vector holds the site rewritten at C1 with the service conformance after
-its charge. The readiness test therefore sees the previous decision as done
-without a separate bypass.
+The port's next pick can be in cycle *t* + 7. The readiness terms registered
+in *t* + 6 already count the commit's descriptor and cells, and the port PIR
+conformance reflects the charge from *t* + 7 on. The work of the committed
+site is left out of its port's registered work vector in *t* + 7 and offered
+to the pick apart, with the conformance of that site and service after their
+charge. The readiness test therefore sees the previous decision as done.
+
+The commit decides pop and charge on the live pause of its port and priority,
+which is taken through a one-hot select registered in Q. The deficits of the
+site, service and queue are registered in C1 both as read and less the frame
+length, and C2 picks one by the charge. The pause therefore never reaches an
+adder.
 
 3.2 Port stage
 --------------
 
 The port stage keeps, per port and priority, the descriptors and cells issued
-at C1 and not yet returned by ``desc_pop``. Their sums over the priorities not
-paused are registered every cycle together with the pause vector they used,
-which keeps the adder tree out of the pick. The pick masks with that
-registered pause ORed with the live vector, so a priority that the sums left
-out is never picked. A late return only holds a port back for a cycle.
+at C1 and not yet returned by ``desc_pop``. Every cycle their sums over the
+priorities not paused are compared with K and L and with the port rate, and
+the results are registered together with the pause vector they used. The
+pick masks with that registered pause ORed with the live vector, so a
+priority that the sums left out is never picked. A late return only holds a
+port back for a cycle.
 
 The rate of each port is the count of its ``credit_return`` pulses in the
 latest 256-cycle window. A ready port is urgent when 16 times its waiting
 cells is below that count. The pick takes the next urgent port in round robin,
-or else the next ready port, and each group has its own pointer. With the
-values of the specification (K = 2, L = 3) a 25 Gb/s port of 64 or 65-byte
-frames is urgent whenever it is ready, and 1 and 10 Gb/s ports only when their
-FIFOs are empty.
+or else the next ready port, and each group has its own pointer. A pointer
+moves only in a pick slot, so the mask of the ports at or after it is
+registered in the other cycle of the slot. With the values of the
+specification (K = 2, L = 3) a 25 Gb/s port of 64 or 65-byte frames is urgent
+whenever it is ready, and 1 and 10 Gb/s ports only when their FIFOs are
+empty.
+
+The terms of a port's readiness at P are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Source
+     - Timing
+   * - Enabled, reset sweep done
+     - PORT_CTRL, table sweep
+     - Flops of other units
+   * - No decision in flight
+     - In-flight flag, cleared by C2
+     - Flop
+   * - Fewer than K descriptors and L cells
+     - Counts summed over unpaused priorities
+     - Registered in the cycle before
+   * - Urgent
+     - Cells of those priorities against the rate
+     - Registered in the cycle before
+   * - PIR conformance
+     - ``port_pir_ok``
+     - Live
+   * - Work of the other sites
+     - Site work vectors of the port's range, without the site in C2
+     - Registered in the cycle before
+   * - Work of the site in C3
+     - Bits that stay, and bits that only the served service provided
+     - Registered in C2, gated by the live conformance of the site, and of
+       the service for the second part
+
+Every work term is masked by the pause before it is combined with the
+conformance bits, which are the last inputs of the pick. The site and service
+in C3 are held one-hot from C2, so their bits of ``site_pir_ok`` and
+``service_pir_ok`` are taken by an AND-OR rather than a select from an index.
 
 The queue vector of the picked service comes from the group registers of V1
 rather than from a select of all 8,192 non-empty bits after the pick. It is
 one cycle older than the pick, which is safe because a service is popped only
 by decisions of its own port, and the previous one committed two cycles before
 V1.
+
+The site, service and queue stages mask with the pause sample of the decision
+ORed with the live ``pfc_pause`` of its port.
 
 3.3 Read grant
 --------------

@@ -61,14 +61,18 @@ module bqt_sched
   logic             [ SVC_QUEUES-1:0][   PRIO_W-1:0] prio_map;
   logic             [  CFG.ports-1:0][   SITE_W-1:0] port_first;
   logic             [  CFG.ports-1:0][   SITE_W-1:0] port_last;
-  logic             [  CFG.ports-1:0][NUM_PRIOS-1:0] port_mask;
-  logic             [  CFG.ports-1:0][NUM_PRIOS-1:0] port_work;
+  logic             [  CFG.ports-1:0][NUM_PRIOS-1:0] port_others;
+  logic             [  CFG.ports-1:0][NUM_PRIOS-1:0] port_held_keep;
+  logic             [  CFG.ports-1:0][NUM_PRIOS-1:0] port_held_clear;
+  logic                                              held_site_ok;
+  logic                                              held_service_ok;
   logic             [  CFG.sites-1:0][NUM_PRIOS-1:0] site_work;
 
   port_dec_t                                         port_dec;
   site_dec_t                                         site_dec;
   service_dec_t                                      service_dec;
   queue_dec_t                                        queue_dec;
+  logic             [  CFG.ports-1:0][NUM_PRIOS-1:0] queue_select;
 
   logic                                              site_read;
   logic             [     SITE_W-1:0]                site_read_index;
@@ -179,7 +183,11 @@ module bqt_sched
       .commit_stage_service(queue_dec.service),
       .site_rewrite        (site_rewrite),
       .site_work           (site_work),
-      .port_work           (port_work)
+      .port_others         (port_others),
+      .port_held_keep      (port_held_keep),
+      .port_held_clear     (port_held_clear),
+      .held_site_ok        (held_site_ok),
+      .held_service_ok     (held_service_ok)
   );
 
   // ==========================================================================
@@ -190,24 +198,27 @@ module bqt_sched
       .CFG       (CFG),
       .desc_pop_t(desc_pop_t)
   ) u_port (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .init_done    (init_done),
-      .port_enable  (port_enable),
-      .port_cir_ok  (port_cir_ok),
-      .port_pir_ok  (port_pir_ok),
-      .pfc_pause    (pfc_pause),
-      .port_work    (port_work),
-      .credit_return(credit_return),
-      .desc_pop     (desc_pop),
-      .issue_valid  (issue_valid),
-      .issue_port   (issue_port),
-      .issue_prio   (issue_prio),
-      .issue_length (issue_length),
-      .done_valid   (done_valid),
-      .done_port    (done_port),
-      .port_dec     (port_dec),
-      .port_mask    (port_mask)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_done      (init_done),
+      .port_enable    (port_enable),
+      .port_cir_ok    (port_cir_ok),
+      .port_pir_ok    (port_pir_ok),
+      .pfc_pause      (pfc_pause),
+      .credit_return  (credit_return),
+      .desc_pop       (desc_pop),
+      .port_others    (port_others),
+      .port_held_keep (port_held_keep),
+      .port_held_clear(port_held_clear),
+      .held_site_ok   (held_site_ok),
+      .held_service_ok(held_service_ok),
+      .issue_valid    (issue_valid),
+      .issue_port     (issue_port),
+      .issue_prio     (issue_prio),
+      .issue_length   (issue_length),
+      .done_valid     (done_valid),
+      .done_port      (done_port),
+      .port_dec       (port_dec)
   );
 
   bqt_sched_site #(
@@ -218,7 +229,7 @@ module bqt_sched
       .port_dec       (port_dec),
       .port_first     (port_first),
       .port_last      (port_last),
-      .port_mask      (port_mask),
+      .pfc_pause      (pfc_pause),
       .site_work      (site_work),
       .site_cir_ok    (site_cir_ok),
       .site_pir_ok    (site_pir_ok),
@@ -239,7 +250,7 @@ module bqt_sched
       .nonempty          (nonempty),
       .service_cir_ok    (service_cir_ok),
       .service_pir_ok    (service_pir_ok),
-      .port_mask         (port_mask),
+      .pfc_pause         (pfc_pause),
       .prio_map          (prio_map),
       .service_read      (service_read),
       .service_read_index(service_read_index),
@@ -268,11 +279,12 @@ module bqt_sched
       .service_cfg       (service_cfg),
       .service_state     (service_state),
       .head_rsp          (head_rsp),
-      .port_mask         (port_mask),
+      .pfc_pause         (pfc_pause),
       .prio_map          (prio_map),
       .recent_pop_valid  (recent_pop_valid),
       .recent_pop_service(recent_pop_service),
-      .queue_dec         (queue_dec)
+      .queue_dec         (queue_dec),
+      .queue_select      (queue_select)
   );
 
   bqt_sched_commit #(
@@ -283,6 +295,7 @@ module bqt_sched
       .clk                (clk),
       .rst_n              (rst_n),
       .queue_dec          (queue_dec),
+      .queue_select       (queue_select),
       .pfc_pause          (pfc_pause),
       .others_work        (others_work),
       .others_any         (others_any),

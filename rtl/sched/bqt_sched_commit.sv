@@ -16,6 +16,7 @@ module bqt_sched_commit
 
     // Queue stage and C1 inputs
     input queue_dec_t                                   queue_dec,
+    input logic       [   CFG.ports-1:0][NUM_PRIOS-1:0] queue_select,
     input logic       [   CFG.ports-1:0][NUM_PRIOS-1:0] pfc_pause,
     input logic       [   NUM_PRIOS-1:0]                others_work,
     input logic                                         others_any,
@@ -56,7 +57,6 @@ module bqt_sched_commit
 
   logic                  alive;
   logic                  commit;
-  logic [    PIDX_W-1:0] port_index;
   logic [SVC_QUEUES-1:0] popped;
   logic [SVC_QUEUES-1:0] queues_after;
   logic                  queue_empty;
@@ -65,10 +65,9 @@ module bqt_sched_commit
   // Pause is tested again here because it may rise after the queue stage, and
   // a pop of a paused priority must never be issued.
   always_comb begin
-    port_index = PIDX_W'(queue_dec.port);
     alive = queue_dec.valid && queue_dec.site_found && !queue_dec.site_skip &&
         queue_dec.service_found;
-    commit = queue_dec.valid && queue_dec.pop && !pfc_pause[port_index][queue_dec.prio];
+    commit = queue_dec.valid && queue_dec.pop && (pfc_pause & queue_select) == '0;
     popped = '0;
     popped[queue_dec.queue_index] = 1'b1;
     queue_empty = commit && !queue_dec.more;
@@ -157,9 +156,16 @@ module bqt_sched_commit
   } commit_dec_t;
 
   commit_dec_t                 c1_dec;
+  commit_dec_t                 c2_reg;
   commit_dec_t                 c2_dec;
   logic        [DEFICIT_W-1:0] length;
+  logic        [DEFICIT_W-1:0] site_spent;
+  logic        [DEFICIT_W-1:0] service_spent;
+  logic        [DEFICIT_W-1:0] queue_spent;
 
+  // Every deficit is registered both as read and less the frame length, and
+  // the charge picks one in C2. The live pause then decides only the charge
+  // flags and stays out of the subtracts.
   always_comb begin
     length                   = DEFICIT_W'(queue_dec.length);
     c1_dec.valid             = queue_dec.valid;
@@ -189,22 +195,32 @@ module bqt_sched_commit
     c1_dec.queue_quantum     = queue_dec.queue_quantum;
     c1_dec.queue_deficit     = queue_dec.queue_deficit;
     c1_dec.commit            = commit;
-    if (c1_dec.site_charge) begin
-      c1_dec.site_deficit = queue_dec.site_state.deficit - length;
-    end
-    if (c1_dec.service_charge) begin
-      c1_dec.service_deficit = queue_dec.service_deficit - length;
-    end
-    if (c1_dec.queue_charge) begin
-      c1_dec.queue_deficit = queue_dec.queue_deficit - length;
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      c2_dec <= '0;
+      c2_reg        <= '0;
+      site_spent    <= '0;
+      service_spent <= '0;
+      queue_spent   <= '0;
     end else begin
-      c2_dec <= c1_dec;
+      c2_reg        <= c1_dec;
+      site_spent    <= queue_dec.site_state.deficit - length;
+      service_spent <= queue_dec.service_deficit - length;
+      queue_spent   <= queue_dec.queue_deficit - length;
+    end
+  end
+
+  always_comb begin
+    c2_dec = c2_reg;
+    if (c2_reg.site_charge) begin
+      c2_dec.site_deficit = site_spent;
+    end
+    if (c2_reg.service_charge) begin
+      c2_dec.service_deficit = service_spent;
+    end
+    if (c2_reg.queue_charge) begin
+      c2_dec.queue_deficit = queue_spent;
     end
   end
 

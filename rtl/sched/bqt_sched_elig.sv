@@ -43,9 +43,13 @@ module bqt_sched_elig
     input logic          [SERVICE_W-1:0] commit_stage_service,
     input site_rewrite_t                 site_rewrite,
 
-    // Bitmaps
+    // Bitmaps, with the site of the last commit held apart from its port
     output logic [CFG.sites-1:0][NUM_PRIOS-1:0] site_work,
-    output logic [CFG.ports-1:0][NUM_PRIOS-1:0] port_work
+    output logic [CFG.ports-1:0][NUM_PRIOS-1:0] port_others,
+    output logic [CFG.ports-1:0][NUM_PRIOS-1:0] port_held_keep,
+    output logic [CFG.ports-1:0][NUM_PRIOS-1:0] port_held_clear,
+    output logic                                held_site_ok,
+    output logic                                held_service_ok
 );
 
   localparam int unsigned VIDX_W = index_width(CFG.services);
@@ -165,7 +169,9 @@ module bqt_sched_elig
   // service's conformance from before its own charge. Two cycles later the
   // shaper shows the charge, and bits that only that service provided are
   // cleared if it no longer conforms, except bits set by sweeps and enqueues
-  // in between.
+  // in between. The site's work is split in C2 into the bits that stay and
+  // the bits that the correction may clear, so that in C3 only the late
+  // conformance is left to apply.
   typedef struct packed {
     logic                 valid;
     logic [SITE_W-1:0]    site;
@@ -174,22 +180,35 @@ module bqt_sched_elig
     logic [NUM_PRIOS-1:0] service_only;
   } rewrite_t;
 
-  rewrite_t                                rewrite_c2;
-  rewrite_t                                rewrite_c3;
-  logic     [NUM_PRIOS-1:0]                sets_c2;
-  logic     [NUM_PRIOS-1:0]                sets_c3;
-  logic     [NUM_PRIOS-1:0]                work_c3;
-  logic     [NUM_PRIOS-1:0]                clear;
-  logic     [NUM_PRIOS-1:0]                corrected;
-  logic     [CFG.sites-1:0][NUM_PRIOS-1:0] site_work_next;
+  rewrite_t                                   rewrite_c2;
+  logic     [   NUM_PRIOS-1:0]                sets_c2;
+  logic     [   NUM_PRIOS-1:0]                work_c2;
+  logic     [   NUM_PRIOS-1:0]                clearable_c2;
+  logic     [   NUM_PRIOS-1:0]                keep_c3;
+  logic     [   NUM_PRIOS-1:0]                clear_c3;
+  logic     [   CFG.sites-1:0]                site_select_c3;
+  logic     [CFG.services-1:0]                service_select_c3;
+  logic     [   NUM_PRIOS-1:0]                corrected;
+  logic     [   CFG.sites-1:0][NUM_PRIOS-1:0] site_work_next;
 
+  always_comb begin
+    work_c2      = site_work_next[SIDX_W'(rewrite_c2.site)];
+    clearable_c2 = '0;
+    if (rewrite_c2.valid && rewrite_c2.service_valid) begin
+      clearable_c2 = rewrite_c2.service_only & ~(sets_c2 | sets[SIDX_W'(rewrite_c2.site)]);
+    end
+  end
+
+  // The C3 site and service are kept one-hot, so that their live conformance
+  // bits are picked by an AND-OR rather than a select tree from an index.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rewrite_c2 <= '0;
-      rewrite_c3 <= '0;
-      sets_c2    <= '0;
-      sets_c3    <= '0;
-      work_c3    <= '0;
+      rewrite_c2        <= '0;
+      sets_c2           <= '0;
+      keep_c3           <= '0;
+      clear_c3          <= '0;
+      site_select_c3    <= '0;
+      service_select_c3 <= '0;
     end else begin
       rewrite_c2 <= '{
           valid: site_rewrite.valid,
@@ -198,33 +217,32 @@ module bqt_sched_elig
           service: site_rewrite.service,
           service_only: site_rewrite.service_only
       };
-      rewrite_c3 <= rewrite_c2;
       sets_c2 <= sets[SIDX_W'(site_rewrite.site)];
-      sets_c3 <= sets_c2 | sets[SIDX_W'(rewrite_c2.site)];
-      work_c3 <= site_work_next[SIDX_W'(rewrite_c2.site)];
+      keep_c3 <= work_c2 & ~clearable_c2;
+      clear_c3 <= work_c2 & clearable_c2;
+      for (int unsigned s = 0; s < CFG.sites; s++) begin
+        site_select_c3[s] <= rewrite_c2.valid && rewrite_c2.site == SITE_W'(s);
+      end
+      for (int unsigned v = 0; v < CFG.services; v++) begin
+        service_select_c3[v] <= rewrite_c2.valid && rewrite_c2.service_valid &&
+            rewrite_c2.service == SERVICE_W'(v);
+      end
     end
   end
 
-  always_comb begin
-    clear = '0;
-    if (rewrite_c3.valid && rewrite_c3.service_valid &&
-        !service_pir_ok[VIDX_W'(rewrite_c3.service)]) begin
-      clear = rewrite_c3.service_only & ~sets_c3;
-    end
-    corrected = work_c3 & ~clear;
-  end
+  assign held_site_ok    = (site_pir_ok & site_select_c3) != '0;
+  assign held_service_ok = (service_pir_ok & service_select_c3) != '0;
+  assign corrected       = held_service_ok ? (keep_c3 | clear_c3) : keep_c3;
 
   // ==========================================================================
   // Site bitmaps
   // ==========================================================================
 
-  // The site in C3 is also kept in work_c3, taken from its next value in C2,
-  // which keeps a wide select out of the port stage path.
   always_comb begin
     for (int unsigned s = 0; s < CFG.sites; s++) begin
       logic [NUM_PRIOS-1:0] next;
       next = site_work[s];
-      if (rewrite_c3.valid && rewrite_c3.site == SITE_W'(s)) begin
+      if (site_select_c3[s]) begin
         next = corrected;
       end
       if (site_rewrite.valid && site_rewrite.site == SITE_W'(s)) begin
@@ -246,13 +264,12 @@ module bqt_sched_elig
   // Port bitmaps
   // ==========================================================================
 
-  // The site in C2 is left out of the registered port vectors and added back
-  // in the next cycle with its corrected bits and the conformance that
-  // reflects its charge. The port stage then sees its own last decision.
+  // The site in C2 is left out of the registered port vectors and handed to
+  // the port stage apart, as the bits that stay and the bits that the
+  // correction may clear. The port stage applies the conformance that
+  // reflects the charge and so sees its own last decision.
   logic [CFG.ports-1:0][NUM_PRIOS-1:0] port_others_d;
-  logic [CFG.ports-1:0][NUM_PRIOS-1:0] port_others_q;
   logic [CFG.ports-1:0]                port_holds_d;
-  logic [CFG.ports-1:0]                port_holds_q;
 
   always_comb begin
     for (int unsigned p = 0; p < CFG.ports; p++) begin
@@ -270,19 +287,14 @@ module bqt_sched_elig
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_others_q <= '0;
-      port_holds_q  <= '0;
+      port_others     <= '0;
+      port_held_keep  <= '0;
+      port_held_clear <= '0;
     end else begin
-      port_others_q <= port_others_d;
-      port_holds_q  <= port_holds_d;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned p = 0; p < CFG.ports; p++) begin
-      port_work[p] = port_others_q[p];
-      if (port_holds_q[p] && site_pir_ok[SIDX_W'(rewrite_c3.site)]) begin
-        port_work[p] |= corrected;
+      port_others <= port_others_d;
+      for (int unsigned p = 0; p < CFG.ports; p++) begin
+        port_held_keep[p]  <= port_holds_d[p] ? work_c2 & ~clearable_c2 : '0;
+        port_held_clear[p] <= port_holds_d[p] ? work_c2 & clearable_c2 : '0;
       end
     end
   end
@@ -292,10 +304,23 @@ module bqt_sched_elig
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  logic              rewrite_c3_valid;
+  logic [SITE_W-1:0] rewrite_c3_site;
+
+  always_ff @(posedge clk) begin
+    rewrite_c3_valid <= rewrite_c2.valid;
+    rewrite_c3_site  <= rewrite_c2.site;
+  end
+
   bqt_sched_work_c3_current :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rewrite_c3.valid |-> work_c3 == site_work[SIDX_W'(rewrite_c3.site)])
+                   rewrite_c3_valid |-> (keep_c3 | clear_c3) == site_work[SIDX_W'(rewrite_c3_site)])
   else $error("kept work of the C3 site is stale");
+
+  bqt_sched_select_c3_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $onehot0(site_select_c3) && $onehot0(service_select_c3))
+  else $error("C3 site or service select is not one-hot");
 
   bqt_sched_rewrite_site_exists :
   assert property (@(posedge clk) disable iff (!rst_n)

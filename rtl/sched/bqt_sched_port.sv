@@ -19,9 +19,15 @@ module bqt_sched_port
     input logic      [CFG.ports-1:0]                port_cir_ok,
     input logic      [CFG.ports-1:0]                port_pir_ok,
     input logic      [CFG.ports-1:0][NUM_PRIOS-1:0] pfc_pause,
-    input logic      [CFG.ports-1:0][NUM_PRIOS-1:0] port_work,
     input logic      [CFG.ports-1:0]                credit_return,
     input desc_pop_t                                desc_pop,
+
+    // Port work, with the site of the last commit held apart
+    input logic [CFG.ports-1:0][NUM_PRIOS-1:0] port_others,
+    input logic [CFG.ports-1:0][NUM_PRIOS-1:0] port_held_keep,
+    input logic [CFG.ports-1:0][NUM_PRIOS-1:0] port_held_clear,
+    input logic                                held_site_ok,
+    input logic                                held_service_ok,
 
     // Commit
     input logic              issue_valid,
@@ -31,9 +37,8 @@ module bqt_sched_port
     input logic              done_valid,
     input logic [PORT_W-1:0] done_port,
 
-    // Decision start and the live pause masks
-    output port_dec_t                                port_dec,
-    output logic      [CFG.ports-1:0][NUM_PRIOS-1:0] port_mask
+    // Decision start
+    output port_dec_t port_dec
 );
 
   localparam int unsigned PIDX_W = index_width(CFG.ports);
@@ -56,8 +61,6 @@ module bqt_sched_port
   localparam logic [DESC_COUNT_W-1:0] DESC_DEPTH = DESC_COUNT_W'(CFG.desc_depth);
   localparam logic [DESC_SUM_W-1:0] DESC_LIMIT = DESC_SUM_W'(READY_DESCS);
   localparam logic [CELL_SUM_W-1:0] CELL_LIMIT = CELL_SUM_W'(READY_CELLS);
-
-  assign port_mask = ~pfc_pause;
 
   // ==========================================================================
   // Waiting descriptors and cells per priority
@@ -101,45 +104,6 @@ module bqt_sched_port
   end
 
   // ==========================================================================
-  // Unpaused sums, registered with the pause they used
-  // ==========================================================================
-
-  // The sums lag the counts by a cycle. A commit two cycles before the next
-  // pick of its port is still counted, and a late return only holds the port
-  // back. The decision masks with the registered pause as well as the live
-  // one, so it never picks a priority that its sums left out.
-  logic [CFG.ports-1:0][ NUM_PRIOS-1:0] pause_q;
-  logic [CFG.ports-1:0][DESC_SUM_W-1:0] desc_sum_d;
-  logic [CFG.ports-1:0][DESC_SUM_W-1:0] desc_sum_q;
-  logic [CFG.ports-1:0][CELL_SUM_W-1:0] cell_sum_d;
-  logic [CFG.ports-1:0][CELL_SUM_W-1:0] cell_sum_q;
-
-  always_comb begin
-    for (int unsigned p = 0; p < CFG.ports; p++) begin
-      desc_sum_d[p] = '0;
-      cell_sum_d[p] = '0;
-      for (int unsigned c = 0; c < NUM_PRIOS; c++) begin
-        if (!pfc_pause[p][c]) begin
-          desc_sum_d[p] = desc_sum_d[p] + DESC_SUM_W'(desc_count[p][c]);
-          cell_sum_d[p] = cell_sum_d[p] + CELL_SUM_W'(cell_count[p][c]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pause_q    <= '0;
-      desc_sum_q <= '0;
-      cell_sum_q <= '0;
-    end else begin
-      pause_q    <= pfc_pause;
-      desc_sum_q <= desc_sum_d;
-      cell_sum_q <= cell_sum_d;
-    end
-  end
-
-  // ==========================================================================
   // Port rate from credit returns
   // ==========================================================================
 
@@ -147,9 +111,16 @@ module bqt_sched_port
   logic [CFG.ports-1:0]             credit_q;
   logic [CFG.ports-1:0][RATE_W-1:0] window_beats;
   logic [CFG.ports-1:0][RATE_W-1:0] rate;
+  logic [CFG.ports-1:0][RATE_W-1:0] rate_next;
   logic                             window_end;
 
-  assign window_end = window_cycle == '1;
+  assign window_end = init_done && window_cycle == '1;
+
+  always_comb begin
+    for (int unsigned p = 0; p < CFG.ports; p++) begin
+      rate_next[p] = window_end ? window_beats[p] + RATE_W'(credit_q[p]) : rate[p];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,17 +130,57 @@ module bqt_sched_port
       rate         <= '0;
     end else begin
       credit_q <= credit_return;
+      rate     <= rate_next;
       if (init_done) begin
         window_cycle <= window_cycle + 1'b1;
         for (int unsigned p = 0; p < CFG.ports; p++) begin
-          if (window_end) begin
-            rate[p]         <= window_beats[p] + RATE_W'(credit_q[p]);
-            window_beats[p] <= '0;
-          end else begin
-            window_beats[p] <= window_beats[p] + RATE_W'(credit_q[p]);
-          end
+          window_beats[p] <= window_end ? '0 : window_beats[p] + RATE_W'(credit_q[p]);
         end
       end
+    end
+  end
+
+  // ==========================================================================
+  // Readiness and urgency terms, a cycle ahead of the pick
+  // ==========================================================================
+
+  // The terms come from the counts of the cycle before the pick, registered
+  // with the pause they used. A commit two cycles before the next pick of its
+  // port is still counted, and a late return only holds the port back. The
+  // pick masks with the registered pause as well as the live one, so it never
+  // picks a priority that the terms left out.
+  logic [CFG.ports-1:0][ NUM_PRIOS-1:0] pause_q;
+  logic [CFG.ports-1:0][DESC_SUM_W-1:0] desc_sum;
+  logic [CFG.ports-1:0][CELL_SUM_W-1:0] cell_sum;
+  logic [CFG.ports-1:0]                 short_of_work;
+  logic [CFG.ports-1:0]                 fast_drain;
+  logic [CFG.ports-1:0]                 short_q;
+  logic [CFG.ports-1:0]                 fast_drain_q;
+
+  always_comb begin
+    for (int unsigned p = 0; p < CFG.ports; p++) begin
+      desc_sum[p] = '0;
+      cell_sum[p] = '0;
+      for (int unsigned c = 0; c < NUM_PRIOS; c++) begin
+        if (!pfc_pause[p][c]) begin
+          desc_sum[p] = desc_sum[p] + DESC_SUM_W'(desc_count[p][c]);
+          cell_sum[p] = cell_sum[p] + CELL_SUM_W'(cell_count[p][c]);
+        end
+      end
+      short_of_work[p] = desc_sum[p] < DESC_LIMIT && cell_sum[p] < CELL_LIMIT;
+      fast_drain[p] = {cell_sum[p], HORIZON_SHIFT'(0)} < URGENT_W'(rate_next[p]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pause_q      <= '0;
+      short_q      <= '0;
+      fast_drain_q <= '0;
+    end else begin
+      pause_q      <= pfc_pause;
+      short_q      <= short_of_work;
+      fast_drain_q <= fast_drain;
     end
   end
 
@@ -179,17 +190,25 @@ module bqt_sched_port
 
   logic [CFG.ports-1:0][NUM_PRIOS-1:0] pause_sample;
   logic [CFG.ports-1:0]                in_flight;
-  logic [CFG.ports-1:0]                short_of_work;
+  logic [CFG.ports-1:0]                has_work;
   logic [CFG.ports-1:0]                ready;
   logic [CFG.ports-1:0]                urgent;
 
+  // The held site and service show the last commit's charge only from this
+  // cycle, so their conformance gates the held bits after the pause masks.
   always_comb begin
     for (int unsigned p = 0; p < CFG.ports; p++) begin
+      logic others_any;
+      logic keep_any;
+      logic clear_any;
       pause_sample[p] = pause_q[p] | pfc_pause[p];
-      short_of_work[p] = desc_sum_q[p] < DESC_LIMIT && cell_sum_q[p] < CELL_LIMIT;
-      ready[p] = init_done && port_enable[p] && port_pir_ok[p] && !in_flight[p] &&
-          short_of_work[p] && (port_work[p] & ~pause_sample[p]) != '0;
-      urgent[p] = ready[p] && {cell_sum_q[p], HORIZON_SHIFT'(0)} < URGENT_W'(rate[p]);
+      others_any = (port_others[p] & ~pause_sample[p]) != '0;
+      keep_any = (port_held_keep[p] & ~pause_sample[p]) != '0;
+      clear_any = (port_held_clear[p] & ~pause_sample[p]) != '0;
+      has_work[p] = others_any || (held_site_ok && (keep_any || (held_service_ok && clear_any)));
+      ready[p] = init_done && port_enable[p] && port_pir_ok[p] && !in_flight[p] && short_q[p] &&
+          has_work[p];
+      urgent[p] = ready[p] && fast_drain_q[p];
     end
   end
 
@@ -197,18 +216,28 @@ module bqt_sched_port
   // Round-robin pick, urgent ports first, one per slot
   // ==========================================================================
 
-  logic              pick_slot;
-  logic [PIDX_W-1:0] urgent_ptr;
-  logic [PIDX_W-1:0] ready_ptr;
-  logic              urgent_found;
-  logic [PIDX_W-1:0] urgent_index;
-  logic              ready_found;
-  logic [PIDX_W-1:0] ready_index;
-  logic              pick_valid;
-  logic [PIDX_W-1:0] pick_index;
+  logic                 pick_slot;
+  logic [   PIDX_W-1:0] urgent_ptr;
+  logic [   PIDX_W-1:0] ready_ptr;
+  logic [CFG.ports-1:0] urgent_from;
+  logic [CFG.ports-1:0] ready_from;
+  logic                 urgent_found;
+  logic [   PIDX_W-1:0] urgent_index;
+  logic                 ready_found;
+  logic [   PIDX_W-1:0] ready_index;
+  logic                 pick_valid;
+  logic [   PIDX_W-1:0] pick_index;
+
+  function automatic logic [CFG.ports-1:0] from_mask(input logic [PIDX_W-1:0] ptr);
+    logic [CFG.ports-1:0] mask;
+    for (int unsigned p = 0; p < CFG.ports; p++) begin
+      mask[p] = PIDX_W'(p) >= ptr;
+    end
+    return mask;
+  endfunction
 
   function automatic logic [PIDX_W:0] round_robin(input logic [CFG.ports-1:0] request,
-                                                  input logic [PIDX_W-1:0] ptr);
+                                                  input logic [CFG.ports-1:0] from);
     logic              from_found;
     logic [PIDX_W-1:0] from_index;
     logic              any_found;
@@ -221,7 +250,7 @@ module bqt_sched_port
       if (request[p]) begin
         any_found = 1'b1;
         any_index = PIDX_W'(p);
-        if (p >= int'(ptr)) begin
+        if (from[p]) begin
           from_found = 1'b1;
           from_index = PIDX_W'(p);
         end
@@ -230,20 +259,26 @@ module bqt_sched_port
     return {any_found, from_found ? from_index : any_index};
   endfunction
 
-  assign {urgent_found, urgent_index} = round_robin(urgent, urgent_ptr);
-  assign {ready_found, ready_index}   = round_robin(ready, ready_ptr);
+  assign {urgent_found, urgent_index} = round_robin(urgent, urgent_from);
+  assign {ready_found, ready_index}   = round_robin(ready, ready_from);
 
   assign pick_valid                   = pick_slot && ready_found;
   assign pick_index                   = urgent_found ? urgent_index : ready_index;
 
+  // A pointer moves only in a pick slot and is next read a slot later, so its
+  // mask is registered in between and the compare stays out of the pick.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick_slot  <= 1'b0;
-      urgent_ptr <= '0;
-      ready_ptr  <= '0;
-      port_dec   <= '0;
+      pick_slot   <= 1'b0;
+      urgent_ptr  <= '0;
+      ready_ptr   <= '0;
+      urgent_from <= '1;
+      ready_from  <= '1;
+      port_dec    <= '0;
     end else begin
       pick_slot          <= !pick_slot;
+      urgent_from        <= from_mask(urgent_ptr);
+      ready_from         <= from_mask(ready_ptr);
       port_dec.valid     <= pick_valid;
       port_dec.port      <= PORT_W'(pick_index);
       port_dec.committed <= port_cir_ok[pick_index];
@@ -328,6 +363,12 @@ module bqt_sched_port
                    issue_valid |->
                    desc_count[PIDX_W'(issue_port)][issue_prio] < DESC_COUNT_W'(READY_DESCS))
   else $error("commit to port %0d priority %0d beyond the readiness limit", issue_port, issue_prio);
+
+  bqt_sched_pick_masks_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pick_slot |-> urgent_from == from_mask(urgent_ptr) &&
+                   ready_from == from_mask(ready_ptr))
+  else $error("registered pointer mask differs from its pointer");
 
   bqt_sched_pick_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> ready[pick_index])

@@ -20,15 +20,16 @@ module bqt_sched_queue
     input head_rsp_t      head_rsp,
 
     // Masks
-    input logic [ CFG.ports-1:0][NUM_PRIOS-1:0] port_mask,
+    input logic [ CFG.ports-1:0][NUM_PRIOS-1:0] pfc_pause,
     input logic [SVC_QUEUES-1:0][   PRIO_W-1:0] prio_map,
 
     // Pops not yet reflected in the head information
     input logic [POP_HISTORY-1:0]                recent_pop_valid,
     input logic [POP_HISTORY-1:0][SERVICE_W-1:0] recent_pop_service,
 
-    // Result in C1
-    output queue_dec_t queue_dec
+    // Result in C1, with the port and priority of the queue one-hot
+    output queue_dec_t                                queue_dec,
+    output logic       [CFG.ports-1:0][NUM_PRIOS-1:0] queue_select
 );
 
   localparam int unsigned PIDX_W = index_width(CFG.ports);
@@ -49,7 +50,7 @@ module bqt_sched_queue
     cfg = alive ? service_cfg : '0;
     state = alive ? service_state : '0;
     eligible = service_dec.queues &
-        prios_to_queues(port_mask[PIDX_W'(service_dec.port)] & ~service_dec.pause, prio_map);
+        prios_to_queues(~(pfc_pause[PIDX_W'(service_dec.port)] | service_dec.pause), prio_map);
     collision = 1'b0;
     for (int unsigned i = 0; i < POP_HISTORY; i++) begin
       collision |= recent_pop_valid[i] && recent_pop_service[i] == service_dec.service;
@@ -142,6 +143,20 @@ module bqt_sched_queue
     end
   end
 
+  // The commit tests the live pause of exactly this port and priority
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_select <= '0;
+    end else begin
+      for (int unsigned p = 0; p < CFG.ports; p++) begin
+        for (int unsigned c = 0; c < NUM_PRIOS; c++) begin
+          queue_select[p][c] <= service_dec.port == PORT_W'(p) &&
+              prio_map[queue_index] == PRIO_W'(c);
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Assertions
   // ==========================================================================
@@ -155,6 +170,12 @@ module bqt_sched_queue
   assert property (@(posedge clk) disable iff (!rst_n)
                    queue_found && queue_dwrr |-> !eligible[0] && !eligible[1])
   else $error("DWRR queue picked ahead of a strict-priority queue");
+
+  bqt_sched_queue_select_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queue_dec.valid |->
+                   $onehot(queue_select) && queue_select[PIDX_W'(queue_dec.port)][queue_dec.prio])
+  else $error("pause select differs from the picked port and priority");
 
   bqt_sched_queue_single_skip :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -21,7 +21,7 @@ module bqt_sched_service
     input logic [cfg_queues(CFG)-1:0]                nonempty,
     input logic [   CFG.services-1:0]                service_cir_ok,
     input logic [   CFG.services-1:0]                service_pir_ok,
-    input logic [      CFG.ports-1:0][NUM_PRIOS-1:0] port_mask,
+    input logic [      CFG.ports-1:0][NUM_PRIOS-1:0] pfc_pause,
     input logic [     SVC_QUEUES-1:0][   PRIO_W-1:0] prio_map,
 
     // Service table read in V2 and the result in Q
@@ -58,7 +58,7 @@ module bqt_sched_service
     cfg        = site_valid ? site_cfg : '0;
     state      = site_valid ? site_state : '0;
     skip       = site_valid && !site_dec.committed && !deficit_positive(state.deficit);
-    queue_mask = prios_to_queues(port_mask[PIDX_W'(site_dec.port)] & ~site_dec.pause, prio_map);
+    queue_mask = prios_to_queues(~(pfc_pause[PIDX_W'(site_dec.port)] | site_dec.pause), prio_map);
     for (int unsigned v = 0; v < CFG.services; v++) begin
       eligible[v] = SERVICE_W'(v) >= cfg.first && SERVICE_W'(v) <= cfg.last &&
           service_pir_ok[v] && (nonempty[v*SVC_QUEUES+:SVC_QUEUES] & queue_mask) != '0;

@@ -16,7 +16,7 @@ module bqt_sched_site
     input port_dec_t                                port_dec,
     input logic      [CFG.ports-1:0][   SITE_W-1:0] port_first,
     input logic      [CFG.ports-1:0][   SITE_W-1:0] port_last,
-    input logic      [CFG.ports-1:0][NUM_PRIOS-1:0] port_mask,
+    input logic      [CFG.ports-1:0][NUM_PRIOS-1:0] pfc_pause,
 
     // Eligibility
     input logic [CFG.sites-1:0][NUM_PRIOS-1:0] site_work,
@@ -71,7 +71,7 @@ module bqt_sched_site
     port_index = PIDX_W'(port_dec.port);
     first      = port_first[port_index];
     last       = port_last[port_index];
-    mask       = port_mask[port_index] & ~port_dec.pause;
+    mask       = ~(pfc_pause[port_index] | port_dec.pause);
     for (int unsigned s = 0; s < CFG.sites; s++) begin
       eligible[s] = SITE_W'(s) >= first && SITE_W'(s) <= last && site_pir_ok[s] &&
           (site_work[s] & mask) != '0;
