@@ -317,9 +317,12 @@ module bqt_sched_elig
                    rewrite_c3_valid |-> (keep_c3 | clear_c3) == site_work[SIDX_W'(rewrite_c3_site)])
   else $error("kept work of the C3 site is stale");
 
+  logic selects_one_hot;
+
+  assign selects_one_hot = $onehot0(site_select_c3) && $onehot0(service_select_c3);
+
   bqt_sched_select_c3_one_hot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   $onehot0(site_select_c3) && $onehot0(service_select_c3))
+  assert property (@(posedge clk) disable iff (!rst_n) selects_one_hot)
   else $error("C3 site or service select is not one-hot");
 
   bqt_sched_rewrite_site_exists :

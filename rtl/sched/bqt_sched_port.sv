@@ -317,6 +317,9 @@ module bqt_sched_port
   logic count_over_depth;
   logic return_unknown;
   logic return_cells_unknown;
+  logic masks_current;
+
+  assign masks_current = urgent_from == from_mask(urgent_ptr) && ready_from == from_mask(ready_ptr);
 
   always_comb begin
     count_over_depth     = 1'b0;
@@ -365,9 +368,7 @@ module bqt_sched_port
   else $error("commit to port %0d priority %0d beyond the readiness limit", issue_port, issue_prio);
 
   bqt_sched_pick_masks_current :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   pick_slot |-> urgent_from == from_mask(urgent_ptr) &&
-                   ready_from == from_mask(ready_ptr))
+  assert property (@(posedge clk) disable iff (!rst_n) pick_slot |-> masks_current)
   else $error("registered pointer mask differs from its pointer");
 
   bqt_sched_pick_ready :

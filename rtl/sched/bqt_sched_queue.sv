@@ -162,6 +162,12 @@ module bqt_sched_queue
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  logic select_one_hot;
+  logic select_picked;
+
+  assign select_one_hot = $onehot(queue_select);
+  assign select_picked  = queue_select[PIDX_W'(queue_dec.port)][queue_dec.prio];
+
   bqt_sched_queue_pick_eligible :
   assert property (@(posedge clk) disable iff (!rst_n) queue_found |-> eligible[queue_index])
   else $error("queue picked that is empty or masked");
@@ -173,8 +179,7 @@ module bqt_sched_queue
 
   bqt_sched_queue_select_current :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   queue_dec.valid |->
-                   $onehot(queue_select) && queue_select[PIDX_W'(queue_dec.port)][queue_dec.prio])
+                   queue_dec.valid |-> select_one_hot && select_picked)
   else $error("pause select differs from the picked port and priority");
 
   bqt_sched_queue_single_skip :
