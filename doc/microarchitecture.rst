@@ -244,6 +244,13 @@ site, service and queue are registered in C1 both as read and less the frame
 length, and C2 picks one by the charge. The pause therefore never reaches an
 adder.
 
+The head request and the service table read leave from the pick of V2 rather
+than from a register. A registered request would bring the head lengths and
+the service state a cycle later. The commit would then either have to pass
+the head response to the shaper's bucket adders within one cycle, or move to
+*t* + 6, when the port PIR conformance would not yet show the charge at the
+port's next pick.
+
 3.2 Port stage
 --------------
 
@@ -275,7 +282,7 @@ The terms of a port's readiness at P are given in the following table.
      - Timing
    * - Enabled, reset sweep done
      - PORT_CTRL, table sweep
-     - Flops of other units
+     - Flops, read directly
    * - No decision in flight
      - In-flight flag, cleared by C2
      - Flop
