@@ -255,9 +255,13 @@ port's next pick.
 --------------
 
 The port stage keeps, per port and priority, the descriptors and cells issued
-at C1 and not yet returned by ``desc_pop``. Every cycle their sums over the
-priorities not paused are compared with K and L and with the port rate, and
-the results are registered together with the pause vector they used. The
+at C1 and not yet returned by ``desc_pop``. A return is registered before it
+reaches the counts, which keeps the dequeue engine's logic out of the count
+adders, and the sums take the registered return off the counts so that it
+counts as early as an unregistered one. Every cycle the sums of the counts
+over the priorities not paused are compared with K and L and with the port
+rate, and the results are registered together with the pause vector they
+used. The
 pick masks with that registered pause ORed with the live vector, so a
 priority that the sums left out is never picked. A late return only holds a
 port back for a cycle.

@@ -191,8 +191,12 @@ module bqt_sched_elig
   logic     [   NUM_PRIOS-1:0]                corrected;
   logic     [   CFG.sites-1:0][NUM_PRIOS-1:0] site_work_next;
 
+  // Decisions are a slot apart, so no other one rewrites or corrects a site
+  // while a decision is in C2. Its site's work is then taken from the site
+  // bitmap and the sets alone, which keeps the live pause of the commit out
+  // of this path.
   always_comb begin
-    work_c2      = site_work_next[SIDX_W'(rewrite_c2.site)];
+    work_c2      = site_work[SIDX_W'(rewrite_c2.site)] | sets[SIDX_W'(rewrite_c2.site)];
     clearable_c2 = '0;
     if (rewrite_c2.valid && rewrite_c2.service_valid) begin
       clearable_c2 = rewrite_c2.service_only & ~(sets_c2 | sets[SIDX_W'(rewrite_c2.site)]);
@@ -320,6 +324,11 @@ module bqt_sched_elig
   logic selects_one_hot;
 
   assign selects_one_hot = $onehot0(site_select_c3) && $onehot0(service_select_c3);
+
+  bqt_sched_c2_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rewrite_c2.valid |-> !site_rewrite.valid && site_select_c3 == '0)
+  else $error("another decision rewrites a site while one is in C2");
 
   bqt_sched_select_c3_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) selects_one_hot)

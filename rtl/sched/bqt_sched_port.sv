@@ -66,31 +66,42 @@ module bqt_sched_port
   // Waiting descriptors and cells per priority
   // ==========================================================================
 
-  logic [FRAME_CELLS_W-1:0]                                  issue_cells;
-  logic [FRAME_CELLS_W-1:0]                                  return_cells;
+  // A return is registered before it reaches the counts, which keeps the
+  // dequeue engine's timing out of the count adders. The readiness terms
+  // take the registered return off the counts again, so that they see it as
+  // early as an unregistered one.
+  desc_pop_t                                                      pending_return;
+  logic      [FRAME_CELLS_W-1:0]                                  issue_cells;
+  logic      [FRAME_CELLS_W-1:0]                                  return_cells;
 
-  logic [    CFG.ports-1:0][NUM_PRIOS-1:0][DESC_COUNT_W-1:0] desc_count;
-  logic [    CFG.ports-1:0][NUM_PRIOS-1:0][CELL_COUNT_W-1:0] cell_count;
-  logic [    CFG.ports-1:0][NUM_PRIOS-1:0]                   issue_hit;
-  logic [    CFG.ports-1:0][NUM_PRIOS-1:0]                   return_hit;
+  logic      [    CFG.ports-1:0][NUM_PRIOS-1:0][DESC_COUNT_W-1:0] desc_count;
+  logic      [    CFG.ports-1:0][NUM_PRIOS-1:0][CELL_COUNT_W-1:0] cell_count;
+  logic      [    CFG.ports-1:0][NUM_PRIOS-1:0][DESC_COUNT_W-1:0] desc_now;
+  logic      [    CFG.ports-1:0][NUM_PRIOS-1:0][CELL_COUNT_W-1:0] cell_now;
+  logic      [    CFG.ports-1:0][NUM_PRIOS-1:0]                   issue_hit;
+  logic      [    CFG.ports-1:0][NUM_PRIOS-1:0]                   return_hit;
 
   always_comb begin
     issue_cells  = frame_cells(issue_length);
-    return_cells = frame_cells(desc_pop.length);
+    return_cells = frame_cells(pending_return.length);
     for (int unsigned p = 0; p < CFG.ports; p++) begin
       for (int unsigned c = 0; c < NUM_PRIOS; c++) begin
         issue_hit[p][c] = issue_valid && issue_port == PORT_W'(p) && issue_prio == PRIO_W'(c);
-        return_hit[p][c] = desc_pop.valid && desc_pop.port == PORT_W'(p) &&
-            desc_pop.prio == PRIO_W'(c);
+        return_hit[p][c] = pending_return.valid && pending_return.port == PORT_W'(p) &&
+            pending_return.prio == PRIO_W'(c);
+        desc_now[p][c] = desc_count[p][c] - DESC_COUNT_W'(return_hit[p][c]);
+        cell_now[p][c] = cell_count[p][c] - (return_hit[p][c] ? CELL_COUNT_W'(return_cells) : '0);
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      desc_count <= '0;
-      cell_count <= '0;
+      pending_return <= '0;
+      desc_count     <= '0;
+      cell_count     <= '0;
     end else begin
+      pending_return <= desc_pop;
       for (int unsigned p = 0; p < CFG.ports; p++) begin
         for (int unsigned c = 0; c < NUM_PRIOS; c++) begin
           desc_count[p][c] <= desc_count[p][c] + DESC_COUNT_W'(issue_hit[p][c]) -
@@ -163,8 +174,8 @@ module bqt_sched_port
       cell_sum[p] = '0;
       for (int unsigned c = 0; c < NUM_PRIOS; c++) begin
         if (!pfc_pause[p][c]) begin
-          desc_sum[p] = desc_sum[p] + DESC_SUM_W'(desc_count[p][c]);
-          cell_sum[p] = cell_sum[p] + CELL_SUM_W'(cell_count[p][c]);
+          desc_sum[p] = desc_sum[p] + DESC_SUM_W'(desc_now[p][c]);
+          cell_sum[p] = cell_sum[p] + CELL_SUM_W'(cell_now[p][c]);
         end
       end
       short_of_work[p] = desc_sum[p] < DESC_LIMIT && cell_sum[p] < CELL_LIMIT;
@@ -327,7 +338,7 @@ module bqt_sched_port
     return_cells_unknown = 1'b0;
     for (int unsigned p = 0; p < CFG.ports; p++) begin
       for (int unsigned c = 0; c < NUM_PRIOS; c++) begin
-        count_over_depth |= desc_count[p][c] > DESC_DEPTH;
+        count_over_depth |= desc_now[p][c] > DESC_DEPTH;
         return_unknown |= return_hit[p][c] && desc_count[p][c] == '0 && !issue_hit[p][c];
         return_cells_unknown |= return_hit[p][c] && !issue_hit[p][c] &&
             cell_count[p][c] < CELL_COUNT_W'(return_cells);
@@ -358,13 +369,13 @@ module bqt_sched_port
 
   bqt_sched_commit_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   issue_valid |-> desc_count[PIDX_W'(issue_port)][issue_prio] < DESC_DEPTH)
+                   issue_valid |-> desc_now[PIDX_W'(issue_port)][issue_prio] < DESC_DEPTH)
   else $error("commit found the FIFO of port %0d priority %0d full", issue_port, issue_prio);
 
   bqt_sched_commit_below_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
                    issue_valid |->
-                   desc_count[PIDX_W'(issue_port)][issue_prio] < DESC_COUNT_W'(READY_DESCS))
+                   desc_now[PIDX_W'(issue_port)][issue_prio] < DESC_COUNT_W'(READY_DESCS))
   else $error("commit to port %0d priority %0d beyond the readiness limit", issue_port, issue_prio);
 
   bqt_sched_pick_masks_current :
