@@ -66,42 +66,45 @@ module bqt_sched_port
   // Waiting descriptors and cells per priority
   // ==========================================================================
 
-  // A return is registered before it reaches the counts, which keeps the
-  // dequeue engine's timing out of the count adders. The readiness terms
-  // take the registered return off the counts again, so that they see it as
-  // early as an unregistered one.
-  desc_pop_t                                                      pending_return;
-  logic      [FRAME_CELLS_W-1:0]                                  issue_cells;
-  logic      [FRAME_CELLS_W-1:0]                                  return_cells;
+  // A return is registered, decoded and in cells, before it reaches the
+  // counts, which keeps the dequeue engine's timing out of the count adders.
+  // The readiness terms take the registered return off the counts again, so
+  // that they see it as early as an unregistered one.
+  logic [FRAME_CELLS_W-1:0]                                  issue_cells;
+  logic [FRAME_CELLS_W-1:0]                                  return_cells;
 
-  logic      [    CFG.ports-1:0][NUM_PRIOS-1:0][DESC_COUNT_W-1:0] desc_count;
-  logic      [    CFG.ports-1:0][NUM_PRIOS-1:0][CELL_COUNT_W-1:0] cell_count;
-  logic      [    CFG.ports-1:0][NUM_PRIOS-1:0][DESC_COUNT_W-1:0] desc_now;
-  logic      [    CFG.ports-1:0][NUM_PRIOS-1:0][CELL_COUNT_W-1:0] cell_now;
-  logic      [    CFG.ports-1:0][NUM_PRIOS-1:0]                   issue_hit;
-  logic      [    CFG.ports-1:0][NUM_PRIOS-1:0]                   return_hit;
+  logic [    CFG.ports-1:0][NUM_PRIOS-1:0][DESC_COUNT_W-1:0] desc_count;
+  logic [    CFG.ports-1:0][NUM_PRIOS-1:0][CELL_COUNT_W-1:0] cell_count;
+  logic [    CFG.ports-1:0][NUM_PRIOS-1:0][DESC_COUNT_W-1:0] desc_now;
+  logic [    CFG.ports-1:0][NUM_PRIOS-1:0][CELL_COUNT_W-1:0] cell_now;
+  logic [    CFG.ports-1:0][NUM_PRIOS-1:0]                   issue_hit;
+  logic [    CFG.ports-1:0][NUM_PRIOS-1:0]                   return_hit;
 
   always_comb begin
-    issue_cells  = frame_cells(issue_length);
-    return_cells = frame_cells(pending_return.length);
+    issue_cells = frame_cells(issue_length);
     for (int unsigned p = 0; p < CFG.ports; p++) begin
       for (int unsigned c = 0; c < NUM_PRIOS; c++) begin
         issue_hit[p][c] = issue_valid && issue_port == PORT_W'(p) && issue_prio == PRIO_W'(c);
-        return_hit[p][c] = pending_return.valid && pending_return.port == PORT_W'(p) &&
-            pending_return.prio == PRIO_W'(c);
-        desc_now[p][c] = desc_count[p][c] - DESC_COUNT_W'(return_hit[p][c]);
-        cell_now[p][c] = cell_count[p][c] - (return_hit[p][c] ? CELL_COUNT_W'(return_cells) : '0);
+        desc_now[p][c]  = desc_count[p][c] - DESC_COUNT_W'(return_hit[p][c]);
+        cell_now[p][c]  = cell_count[p][c] - (return_hit[p][c] ? CELL_COUNT_W'(return_cells) : '0);
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_return <= '0;
-      desc_count     <= '0;
-      cell_count     <= '0;
+      return_hit   <= '0;
+      return_cells <= '0;
+      desc_count   <= '0;
+      cell_count   <= '0;
     end else begin
-      pending_return <= desc_pop;
+      return_cells <= frame_cells(desc_pop.length);
+      for (int unsigned p = 0; p < CFG.ports; p++) begin
+        for (int unsigned c = 0; c < NUM_PRIOS; c++) begin
+          return_hit[p][c] <= desc_pop.valid && desc_pop.port == PORT_W'(p) &&
+              desc_pop.prio == PRIO_W'(c);
+        end
+      end
       for (int unsigned p = 0; p < CFG.ports; p++) begin
         for (int unsigned c = 0; c < NUM_PRIOS; c++) begin
           desc_count[p][c] <= desc_count[p][c] + DESC_COUNT_W'(issue_hit[p][c]) -
