@@ -29,19 +29,15 @@ known failure still runs in ``make test``, which counts it apart.
        the same effect: a service shaped to 2 Gb/s with a 1,538-byte burst
        beside an unshaped sibling reached 1.44 Gb/s with quanta of 9,216
        bytes and 2.00 Gb/s with quanta of 256, and the test uses 256.
-   * - Scheduler timing at the synthesis estimate
-     - In ``make synth`` every unit has 100 ps or more of slack with ideal
-       clocks and wires except the scheduler, with -105 ps from the commit's
-       site rewrite (``u_elig.rewrite_c3``) to the port pick (``port_dec``)
-       and +95 ps to the in-flight flags. The layout estimate of the whole
-       design meets 2.777 ns with 50 ps to spare. The figures move by up to
-       about 250 ps between runs, because synthesis trades spare time for
-       area.
    * - Service pick drives its requests combinationally
      - The 1,024-way select of stage V is split into groups of 32 whose queue
        vectors are registered, and the pick chooses among the groups. The
        head-length request and the service table address still leave from
-       the combinational pick.
+       that pick, with +1,169 ps to the table address in ``make synth
+       SYNTH_TOP=bqt_sched``. Registering them would make the commit either
+       pass the head response into the shaper's bucket adders within one
+       cycle or start a cycle later, after the port's next pick.
+
    * - Configuration writes racing decisions, partly checked
      - ``top_config_race_1`` races QCFG, SHARED_LIMIT, a pair's XOFF_THRESH and
        HEADROOM and a WRED maximum against admission decisions, and accepts
