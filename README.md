@@ -128,8 +128,9 @@ long` runs the full-length tests, which `make test` runs in shortened form.
 | Sync beside seven disabled ports | no sync drop on enabled ports | none | `test` (`top_express_disabled_1`) |
 | Lossless incast at 25, 10 and 1 Gb/s with a 4 us upstream response, lossy classes overflowing | no lossless drop | none, headroom high-water at most 304 of 442 cells | `test` (`top_lossless_1`) |
 | Sync frame wait beyond the frame in progress | at most 120 cycles | every sync frame inside the bound, least slack 115 cycles | `test` (`top_express_1`) |
-| Whole design | | 534,792 cells, 731 macros, 0.62 mm2 | `synth` |
-| Setup at 2.777 ns, layout estimate with clock tree | 0 ps or more | +50 ps | `synth` |
+| Whole design | | 541,914 cells, 731 macros, 0.62 mm2 | `synth` |
+| Setup at 2.777 ns, ideal wires, every unit | +100 ps or more | +93 ps (allocator) at worst, +133 ps or more elsewhere | `synth` |
+| Setup at 2.777 ns, layout estimate with clock tree | 0 ps or more | +29 ps | `synth` |
 | Proofs | every task passes | 7 of 7, allocator and link table unbounded, list order and head views bounded at 23, 21 and 28 steps | `formal` |
 | Drawn one-line faults (deliberate test bugs in copies of the RTL) | each killed, proved equivalent or waived, at most two waived | 29 rows: 22 killed, 5 proved equivalent, 2 waived, none survived | `mutants` |
 | Routing of the eight units at the layout configuration | every net routed, no router DRC violation | none unrouted, no violation | `pnr` |
@@ -148,14 +149,17 @@ these slacks move by up to about 250 ps from one run to the next.
 
 | Unit | Cells | Macros | Area (um2, with macros) | Worst slack (ps) |
 |---|---|---|---|---|
-| bqt_adm | 53,336 | 38 | 40,926 | +211 |
-| bqt_calloc | 5,183 | 24 | 7,397 | +292 |
-| bqt_cbuf | 19,686 | 128 | 355,079 | +1,397 |
-| bqt_qm | 40,656 | 124 | 89,716 | +830 |
-| bqt_sched | 174,264 | 44 | 34,077 | -105 |
-| bqt_shp | 128,131 | 222 | 36,872 | +199 |
-| bqt_deq | 94,870 | 7 | 15,695 | +592 |
-| bqt_regs | 18,295 | 144 | 42,508 | +306 |
+| bqt_adm | 53,686 | 38 | 40,966 | +133 |
+| bqt_calloc | 5,120 | 24 | 7,393 | +93 |
+| bqt_cbuf | 19,337 | 128 | 355,067 | +1,711 |
+| bqt_qm | 41,621 | 124 | 89,782 | +804 |
+| bqt_sched | 181,449 | 44 | 35,235 | +157 |
+| bqt_shp | 127,564 | 222 | 36,843 | +145 |
+| bqt_deq | 94,834 | 7 | 15,680 | +455 |
+| bqt_regs | 17,931 | 144 | 42,488 | +628 |
+
+A unit owns the paths that end in it. The allocator's worst path starts in
+the dequeue unit's read stage and ends at its bank-free flags.
 
 ## Known issues
 
