@@ -38,6 +38,15 @@ make targets that run them.
    * - ``coverage``
      - Every unit and top-level test of ``make test`` under Verilator, with
        line, branch and cover-point counts
+   * - ``gate``
+     - The full-size synthesized netlist in place of the RTL, from unknown
+       state, on one top-level test (``top_smoke_1`` by default). The
+       reference model checks it as it checks the RTL, except for the ingress
+       port of each decision report, which synthesis removes because no unit
+       reads it
+   * - ``gate-reset``
+     - The full-size synthesized netlist leaves reset from unknown state with
+       every control output known, and its registers answer
 
 A test named ``top_<name>_<n>`` runs testbench test ``<name>`` with seed *n*.
 
@@ -377,7 +386,3 @@ that runs today.
    * - Configuration writes racing admission decisions
      - Not checked. Tests keep ingress idle around such writes, because the
        model applies a write when its APB access ends
-   * - Gate-level simulation
-     - ``make gate-reset`` takes the synthesized top at the layout
-       configuration out of reset from unknown state. The full-size netlist
-       beside the RTL on one top-level test (``make gate``) has not completed

@@ -1820,7 +1820,8 @@ static void decide_ready(uint64_t now)
 
     if (now < f->sop_cycle + DECISION_WINDOW) break;
     if (!decide_one(f, s)) break;
-    if (s->qid != f->qid || s->in_port != f->in_port) {
+    /* A negative ingress port was not observed, as in a netlist without it */
+    if (s->qid != f->qid || (s->in_port >= 0 && s->in_port != f->in_port)) {
       fail("decision report for qid %d in_port %d, expected frame %llu with qid %d in_port %d",
            s->qid, s->in_port, (unsigned long long)f->seq, f->qid, f->in_port);
     }
