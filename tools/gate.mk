@@ -33,6 +33,7 @@ $(GATE_NETLIST): $(GATE_RTL) rtl/bqt_top.f $(SYNTH_SDC)
 	@$(MAKE) --no-print-directory synth SYNTH_TOP=bqt_top SYNTH_DIR=$(@D) SYNTH_THREADS=$(GATE_THREADS)
 
 $(GATE_DIR)/bqt_gate_top.v: $(GATE_NETLIST)
+	@mkdir -p $(GATE_DIR)
 	@grep -o '^module bqt_[a-z_]*' $< | sed 's/^module bqt_\(.*\)/s\/\\<bqt_\1\\>\/bqt_gate_\1\/g/' \
 	    > $(GATE_DIR)/rename.sed
 	@sed -f $(GATE_DIR)/rename.sed $< > $@.tmp && mv $@.tmp $@
