@@ -109,6 +109,20 @@ double bqt_model_fluid_node(int node);
 long long bqt_model_service_bound(int service, int max_frame);
 
 // ============================================================================
+// Express limits written under traffic
+// ============================================================================
+
+void      bqt_model_express_race(int open);
+long long bqt_model_express_race_decisions(void);
+
+// ============================================================================
+// LFSR write against decision steps
+// ============================================================================
+
+void      bqt_model_lfsr_race(int open);
+long long bqt_model_lfsr_race_checked(void);
+
+// ============================================================================
 // Frame check sequence
 // ============================================================================
 
