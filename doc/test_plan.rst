@@ -38,6 +38,15 @@ make targets that run them.
    * - ``coverage``
      - Every unit and top-level test of ``make test`` under Verilator, with
        line, branch and cover-point counts
+   * - ``gate``
+     - The full-size synthesized netlist in place of the RTL, from unknown
+       state, on one top-level test (``top_smoke_1`` by default). The
+       reference model checks it as it checks the RTL, except for the ingress
+       port of each decision report, which synthesis removes because no unit
+       reads it
+   * - ``gate-reset``
+     - The full-size synthesized netlist leaves reset from unknown state with
+       every control output known, and its registers answer
 
 Each top-level test in the Makefile names a testbench test, a seed and its
 arguments. Most are named ``top_<name>_<seed>``, but ``top_line_rate_6`` runs
@@ -585,7 +594,3 @@ review have no test that runs today, or a check weaker than the case needs.
    * - PRIO_MAP written while frames of a changed queue wait
      - No test. The specification asks software to avoid it and states the
        reorder
-   * - Gate-level simulation
-     - ``make gate-reset`` takes the synthesized top at the layout
-       configuration out of reset from unknown state. The full-size netlist
-       beside the RTL on one top-level test (``make gate``) has not completed
