@@ -133,7 +133,10 @@ known failure still runs in ``make test``, which counts it apart.
        register check runs without its crossing rule, so the crossings are
        not checked there.
    * - Full-size netlist simulation
-     - The smoke test with the full-size synthesized netlist beside the RTL
-       (``make gate``) needed more than 14 GB and was stopped for memory. Only
-       the reset exit of the netlist at the layout configuration
-       (``make gate-reset``) has passed.
+     - The full-size synthesized netlist passes ``top_smoke_1`` in place of
+       the RTL from unknown state (``make gate``), and ``top_resets_1``,
+       ``top_admission_1``, ``top_line_rate_1``, ``top_express_1`` and
+       ``top_random_1`` passed on it before the latest scheduler change. The
+       model does not check the ingress port of the netlist's decision
+       reports, because synthesis removes that field, which no unit reads.
+       The cell models run without timing.

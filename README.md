@@ -74,8 +74,8 @@ make ci           # lint, elab, frame check, then formal, mutants, coverage and 
 make long         # full-length line-rate, shaping, lossless, pause and topology runs
 make synth        # full-size synthesis at the slow corner
 make pnr          # synthesis, layout and equivalence of each unit at a small size
-make gate-reset   # the synthesized top at that size leaves reset from unknown state
-make gate         # the full-size synthesized netlist beside the RTL on one test
+make gate-reset   # the full-size synthesized top leaves reset from unknown state
+make gate         # the full-size synthesized netlist in place of the RTL on one test (GATE_TEST)
 ```
 
 `make test` counts the tests listed as known failures apart and does not fail
