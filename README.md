@@ -114,30 +114,37 @@ long` runs the full-length tests, which `make test` runs in shortened form.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Four 25 Gb/s ports, 64-byte frames, 50,000-cycle window | every port within 0.5%, 148.8 Mpps | 148.810 Mpps | `test` (`top_line_rate_1`) |
+| Ingress acceptance, four 25 Gb/s ports of 64-byte frames | 148.8 Mpps | 148.794 Mpps, no beat waits more than one cycle | `test` (`top_ingress_rate_1`) |
 | 16 ports of 1, 10 and 25 Gb/s, 65-byte frames | every port within 0.5% | 25 Gb/s ports within 0.03%, 147.060 Mpps | `test` (`top_line_rate_2`) |
 | Four 25 Gb/s ports, alternating 64 and 65 bytes, and 9,216 bytes | every port within 0.5% | 147.933 Mpps at 64 and 65 bytes, 9,216 bytes within 0.01% | `test` (`top_line_rate_3`) |
 | 16 ports, 64-byte frames, all 1,024 services backlogged | every port within 0.5%, 148.8 Mpps | 148.820 Mpps | `test` (`top_line_rate_4`) |
 | 16 ports, alternating 64 and 65 bytes, all services backlogged | every port within 0.5% | within 0.17%, 147.938 Mpps | `test` (`top_line_rate_5`) |
-| 16 ports at 64 and 65 bytes, 200,000-cycle window | every port within 0.5% | within 0.09%, 148.810 and 147.058 Mpps | `long` (`line_rate_mix16`, its 64 and 65-byte alternating point not completed) |
-| Four 25 Gb/s ports at 1,518 and 9,216 bytes, 200,000-cycle window | every port within 0.5% | within 0.002% | `long` (`line_rate_large`, its mixed-size point not run) |
+| 16 ports at 64 and 65 bytes and alternating, 200,000-cycle window | every port within 0.5% | within 0.09% at 64 and 65 bytes (148.810 and 147.058 Mpps), within 0.11% alternating (147.928 Mpps) | `long` (`line_rate_mix16`, `line_rate_mix16_alternate`) |
+| Four 25 Gb/s ports at 1,518, 9,216 and mixed sizes, 200,000-cycle window | every port within 0.5% | within 0.002% | `long` (`line_rate_large`, `line_rate_large_mixed`) |
 | Service bound of the specification, 16 ports at 64 bytes | 13,716 bytes | longest gap 4,032 bytes | `test` (`top_line_rate_4`) |
 | DWRR shares against the fluid model | within 2% | queues within 0.81%, services 1.59%, sites 0.67% | `test` (`top_shaping_1`) |
 | Shaped nodes over every 100 us window | within 1% or one frame | 5 of 322 windows of one service missed, worst 1,759 bytes short (known issue) | `test` (`top_shaping_1`) |
 | Strict queue beside DWRR queues | all of its service's rate | 0.497 of 0.5 Gb/s, DWRR queues 0 bytes | `test` (`top_shaping_1`) |
+| DWRR priorities under pause, 72,000-cycle intervals | within 2% of the fluid model | within 0.23% | `test` (`top_pause_1`) |
+| Quanta rewritten under traffic | no loss or reorder, shares within 2% after | within 0.41% | `test` (`top_quantum_race_1`) |
+| Configuration writes racing admission decisions | old or new value inside the window of the specification, exact outside | 2,095 decisions in windows, 806 of them value-dependent, no mismatch | `test` (`top_config_race_1`) |
 | Pause toggled around a decision, port without credit | no frame lost, commit never finds its FIFO full | 240 runs, none | `test` (`top_pause_toggle_1`) |
 | Sync beside seven disabled ports | no sync drop on enabled ports | none | `test` (`top_express_disabled_1`) |
 | Lossless incast at 25, 10 and 1 Gb/s with a 4 us upstream response, lossy classes overflowing | no lossless drop | none, headroom high-water at most 304 of 442 cells | `test` (`top_lossless_1`) |
 | Sync frame wait beyond the frame in progress | at most 120 cycles | every sync frame inside the bound, least slack 115 cycles | `test` (`top_express_1`) |
+| Post-reset sweep | at most 8,400 cycles | `s_axis_tready` high after 8,196 cycles, STATUS.ready read set by 8,210 | `test` (`top_reset_sweep_1`) |
 | Whole design | | 541,914 cells, 731 macros, 0.62 mm2 | `synth` |
 | Setup at 2.777 ns, ideal wires, every unit | +100 ps or more | +93 ps (allocator) at worst, +133 ps or more elsewhere | `synth` |
 | Setup at 2.777 ns, layout estimate with clock tree | 0 ps or more | +29 ps | `synth` |
-| Proofs | every task passes | 7 of 7, allocator and link table unbounded, list order and head views bounded at 23, 21 and 28 steps | `formal` |
-| Drawn one-line faults (deliberate test bugs in copies of the RTL) | each killed, proved equivalent or waived, at most two waived | 29 rows: 22 killed, 5 proved equivalent, 2 waived, none survived | `mutants` |
+| Proofs | every task passes | 7 of 7, allocator, link table, list order and head views (one and two services) unbounded, at four cells and four queues | `formal` |
+| Drawn one-line faults (deliberate test bugs in copies of the RTL) | each killed, proved equivalent or waived, at most two waived | 38 rows: 30 killed, 6 proved equivalent, 2 waived, none survived | `mutants` |
 | Routing of the eight units at the layout configuration | every net routed, no router DRC violation | none unrouted, no violation | `pnr` |
 | Setup and hold at 2.777 ns and the APB clock, WC and BC corners | 0 ps or more | setup +360 ps (shaper), hold +11 ps (admission) at worst | `pnr` |
 | Routed netlist equal to its RTL | proven | allocator, cell buffer, registers and admission proven; scheduler and dequeue without an answer; queue manager and shaper not run (known issue) | `pnr` |
-| Synthesized top leaves reset from unknown state | every control output known | known on every edge after the reset synchronizers | `gate-reset` |
-| RTL lines and branches under Verilator | 90% each | 97.7% and 96.2% from 20 of the runs (known issue) | `coverage` |
+| Full-size synthesized netlist in the top-level testbench, from unknown state | passes one top-level test | `top_smoke_1` passes, 74 s, peak 1.6 GB | `gate` |
+| Full-size synthesized top leaves reset from unknown state | every control output known | known on every edge after the reset synchronizers, 8,306 core and 2,238 APB edges | `gate-reset` |
+| RTL lines and branches under Verilator | 90% each | 99.2% and 97.9% | `coverage` |
+| Cover points of the test plan | every point hit | 79 of 79 | `coverage` |
 
 The layout figures come from the RTL before the latest scheduler, admission,
 shaper and statistics changes, except the scheduler's, which was laid out
