@@ -39,7 +39,27 @@ if {[llength [get_ports -quiet clk]]} {
 if {[llength [get_ports -quiet pclk]]} {
   create_clock -name pclk -period $apb_period [get_ports pclk]
   lappend clock_ports pclk
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+}
+
+# ============================================================================
+# Clock crossing
+# ============================================================================
+
+# The clocks are unrelated, and their paths are kept so that the crossing
+# can be bounded. The register bridge holds its request and response data
+# stable while the control bit passes a two-flop synchronizer, and the far
+# side samples the data at least two of its cycles later. One core period
+# from launch to capture, without the clock latencies, lets the data settle
+# first whatever the clock trees add. Hold has no meaning between them.
+if {[llength [get_clocks -quiet clk]] && [llength [get_clocks -quiet pclk]]} {
+  set_clock_groups -asynchronous -allow_paths \
+      -group [get_clocks clk] -group [get_clocks pclk]
+  set_max_delay $core_period -ignore_clock_latency \
+      -from [get_clocks pclk] -to [get_clocks clk]
+  set_max_delay $core_period -ignore_clock_latency \
+      -from [get_clocks clk] -to [get_clocks pclk]
+  set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]
 }
 
 # ============================================================================
