@@ -81,7 +81,8 @@ def read_signoff(path):
         if match and section == "wiring":
             wiring[match.group(1)] = int(match.group(2))
             continue
-        match = re.fullmatch(r"(\S+)\s+(-?\d+(?:\.\d+)?)", text)
+        # Group names can hold a space, as "path delay" does
+        match = re.fullmatch(r"(\S+(?: \S+)*)\s+(-?\d+(?:\.\d+)?)", text)
         if match and isinstance(section, tuple):
             timing[section][match.group(1)] = float(match.group(2))
             continue
