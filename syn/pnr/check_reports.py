@@ -4,7 +4,7 @@
 # Reads the layout flow's reports of each unit
 # ============================================================================
 
-"""Checks every laid-out unit for routing, DRC and timing at each corner.
+"""Checks every laid-out unit for routing, DRC, port delays and timing at each corner.
 
 Exits 1 when a report is missing, a section is missing, a line cannot be
 parsed, or a target is missed.
@@ -107,6 +107,68 @@ def clocks_of(sdc_path):
 
 
 # ============================================================================
+# Port delays
+# ============================================================================
+
+def read_ports(path):
+    """Every bit of the top module's ports, as {name: direction}."""
+    ports = {}
+    text = read_text(path)
+    for match in re.finditer(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?([^;]+);",
+                             text, re.MULTILINE):
+        direction, high, low, names = match.groups()
+        for name in (item.strip() for item in names.split(",")):
+            if not re.fullmatch(r"\\?[\w$.\[\]]+", name):
+                raise ReportError(f"{path}: unparsed port '{name}'")
+            if high is None:
+                ports[name] = direction
+                continue
+            step = 1 if int(high) >= int(low) else -1
+            for bit in range(int(low), int(high) + step, step):
+                ports[f"{name}[{bit}]"] = direction
+    if not ports:
+        raise ReportError(f"{path}: no port")
+    return ports
+
+
+def read_port_delays(path):
+    """The clock ports and {(port, kind, delay)} of the written constraints."""
+    clock_ports = set()
+    delays = set()
+    for number, line in enumerate(read_text(path).splitlines(), 1):
+        text = line.strip()
+        match = re.fullmatch(r"create_clock\s.*\[get_ports \{(\S+)\}\]", text)
+        if match:
+            clock_ports.add(match.group(1))
+            continue
+        if not re.match(r"set_(input|output)_delay\b", text):
+            continue
+        match = re.fullmatch(r"set_(input|output)_delay\s+-?[\d.]+\s+-clock \[get_clocks \{\w+\}\]"
+                             r"\s+(?:-clock_fall\s+)?-(min|max)\s+-add_delay\s+"
+                             r"\[get_ports \{([^}]+)\}\]", text)
+        if not match:
+            raise ReportError(f"{path}:{number}: unparsed line '{text}'")
+        for port in match.group(3).split():
+            delays.add((port, match.group(1), match.group(2)))
+    return clock_ports, delays
+
+
+def ports_without_delays(netlist, sdc):
+    """Ports but the clocks that lack a minimum or a maximum delay."""
+    ports = read_ports(netlist)
+    clock_ports, delays = read_port_delays(sdc)
+    missing = []
+    for port, direction in sorted(ports.items()):
+        if port in clock_ports:
+            continue
+        kind = "input" if direction == "input" else "output"
+        for delay in DELAYS:
+            if (port, kind, delay) not in delays:
+                missing.append(f"{port} ({kind} {delay})")
+    return missing
+
+
+# ============================================================================
 # Router DRC
 # ============================================================================
 
@@ -164,6 +226,7 @@ def check_unit(work, unit):
 
     timing, wiring = read_signoff(reports / "bqt_signoff.rpt")
     clocks = clocks_of(results / "6_final.sdc")
+    missing_delays = ports_without_delays(results / "6_final.v", results / "6_final.sdc")
     drc = read_drc(reports / "5_route_drc.rpt")
     route_drc = read_route_log(logs / "5_2_route.log")
     metrics = read_metrics(logs / "6_report.json", METRICS)
@@ -179,6 +242,8 @@ def check_unit(work, unit):
         failures.append(equiv_error)
     elif equiv != 0:
         failures.append(f"equivalence check ended with exit code {equiv}, not 0")
+    if missing_delays:
+        failures.append(f"{len(missing_delays)} port delays missing, such as {missing_delays[0]}")
     if wiring["unrouted"]:
         failures.append(f"{wiring['unrouted']} unrouted nets")
     if drc or route_drc:
@@ -257,8 +322,8 @@ def main():
         print(f"pnr: FAIL {error}")
     if errors:
         return 1
-    print(f"pnr: pass, {len(rows)} units routed and proven equal to the RTL, "
-          "with no DRC violation and no negative slack")
+    print(f"pnr: pass, {len(rows)} units routed and proven equal to the RTL, with no DRC "
+          "violation, no negative slack and both delays on every port")
     return 0
 
 

@@ -49,9 +49,30 @@ unrouted 0
 end
 """
 
-SDC = """create_clock -name clk -period 2777 [get_ports clk]
-create_clock -name pclk -period 10000 [get_ports pclk]
+NETLIST = """module bqt_unit (clk, pclk, rst_n, valid, data, ready);
+ input clk;
+ input pclk;
+ input rst_n;
+ input valid;
+ input [1:0] data;
+ output ready;
+endmodule
 """
+
+
+def port_delays(kind, clock, ports):
+    lines = []
+    for port in ports:
+        for delay, value in (("min", 55.54), ("max", 833.1)):
+            lines.append(f"set_{kind}_delay {value:.4f} -clock [get_clocks {{{clock}}}] "
+                         f"-{delay} -add_delay [get_ports {{{port}}}]")
+    return "\n".join(lines) + "\n"
+
+
+SDC = ("create_clock -name clk -period 2777.0000 [get_ports {clk}]\n"
+       "create_clock -name pclk -period 10000.0000 [get_ports {pclk}]\n"
+       + port_delays("input", "clk", ["rst_n", "valid", "data[0]", "data[1]"])
+       + port_delays("output", "clk", ["ready"]))
 
 ROUTE_LOG = """[INFO DRT-0195] Start detail routing.
 Number of violations = 12.
@@ -86,6 +107,7 @@ class ReaderTest(unittest.TestCase):
         self.signoff.write_text(SIGNOFF)
         (self.reports / "5_route_drc.rpt").write_text("")
         (self.results / "6_final.sdc").write_text(SDC)
+        (self.results / "6_final.v").write_text(NETLIST)
         (self.logs / "5_2_route.log").write_text(ROUTE_LOG)
         (self.logs / "6_report.json").write_text(json.dumps(REPORT))
         (self.logs / "2_1_floorplan.json").write_text(json.dumps(FLOORPLAN))
@@ -159,6 +181,20 @@ class ReaderTest(unittest.TestCase):
         self.signoff.write_text(SIGNOFF.replace("pclk                                 5000.00\n", ""))
         self.assert_fails("no pclk slack at max BC")
 
+    def test_missing_minimum_delay(self):
+        line = "set_input_delay 55.5400 -clock [get_clocks {clk}] -min -add_delay [get_ports {data[1]}]\n"
+        self.assertIn(line, SDC)
+        (self.results / "6_final.sdc").write_text(SDC.replace(line, ""))
+        self.assert_fails("1 port delays missing, such as data[1] (input min)")
+
+    def test_missing_output_delays(self):
+        (self.results / "6_final.sdc").write_text(SDC.replace("ready", "other"))
+        self.assert_fails("2 port delays missing, such as ready (output max)")
+
+    def test_missing_netlist(self):
+        (self.results / "6_final.v").unlink()
+        self.assert_fails("missing report")
+
     def test_missing_unrouted_line(self):
         self.signoff.write_text(SIGNOFF.replace("unrouted 0\n", ""))
         self.assert_fails("no 'unrouted' line")
@@ -178,6 +214,10 @@ class ReaderTest(unittest.TestCase):
 
     def test_unparsed_drc_line(self):
         (self.reports / "5_route_drc.rpt").write_text("something else\n")
+        self.assert_fails("unparsed line")
+
+    def test_unparsed_port_delay(self):
+        (self.results / "6_final.sdc").write_text(SDC + "set_input_delay 5 [get_ports valid]\n")
         self.assert_fails("unparsed line")
 
     def test_unparsed_exit_code(self):
