@@ -56,23 +56,37 @@ module bqt_shp
   localparam int unsigned SHAPE_W = RATE_W + BURST_W;
   localparam int unsigned AMOUNT_W = LEN_W + 1;
 
-  // Site buckets: two banks, each word every 16 slots
-  localparam int unsigned SITE_BANKS = 2;
+  // A word of eight lanes sits in the bank that the low bits of its number
+  // select. Fewer words than banks leave the high banks empty, so those are
+  // not built, and every word keeps its bank and slot. Fewer than eight
+  // nodes fill one word, which is then built with only the lanes they need.
+  function automatic int unsigned bank_lanes(int unsigned nodes);
+    int unsigned lanes;
+    lanes = 2;
+    while (lanes < nodes && lanes < LANES) lanes *= 2;
+    return lanes;
+  endfunction
+
+  // Site buckets: up to two banks, each word every 16 slots
   localparam int unsigned SITE_BANK_W = 1;
   localparam int unsigned SITE_SLOTS = 16;
   localparam int unsigned SITE_SLOT_W = 4;
   localparam int unsigned SITE_SHIFT = 5;
   localparam int unsigned SITE_WORDS = (SITES + LANES - 1) / LANES;
+  localparam int unsigned SITE_BANKS = (SITE_WORDS < 2 ** SITE_BANK_W) ? SITE_WORDS : 2 ** SITE_BANK_W;
   localparam int unsigned SITE_DEPTH = (SITE_WORDS + SITE_BANKS - 1) / SITE_BANKS;
+  localparam int unsigned SITE_LANES = bank_lanes(SITES);
 
-  // Service buckets: four banks, each word every 32 slots
-  localparam int unsigned SERVICE_BANKS = 4;
+  // Service buckets: up to four banks, each word every 32 slots
   localparam int unsigned SERVICE_BANK_W = 2;
   localparam int unsigned SERVICE_SLOTS = 32;
   localparam int unsigned SERVICE_SLOT_W = 5;
   localparam int unsigned SERVICE_SHIFT = 6;
   localparam int unsigned SERVICE_WORDS = (SERVICES + LANES - 1) / LANES;
+  localparam int unsigned SERVICE_BANKS = (SERVICE_WORDS < 2 ** SERVICE_BANK_W) ?
+      SERVICE_WORDS : 2 ** SERVICE_BANK_W;
   localparam int unsigned SERVICE_DEPTH = (SERVICE_WORDS + SERVICE_BANKS - 1) / SERVICE_BANKS;
+  localparam int unsigned SERVICE_LANES = bank_lanes(SERVICES);
 
   localparam logic [RATE_W-1:0] RATE_RESET = '1;
   localparam logic [BURST_W-1:0] BURST_RESET = BURST_W'(16383);
@@ -337,17 +351,30 @@ module bqt_shp
     end
   end
 
+  // Only built banks are looked at, and a valid node names one of them
   always_comb begin
+    target_ack       = 1'b0;
+    target_rdata     = '0;
+    target_level_hit = 1'b0;
+    target_level     = '0;
     if (target_site) begin
-      target_ack       = site_cfg_ack[target_bank[SITE_BANK_W-1:0]];
-      target_rdata     = site_cfg_rdata[target_bank[SITE_BANK_W-1:0]];
-      target_level_hit = site_level_hit[target_bank[SITE_BANK_W-1:0]];
-      target_level     = site_level[target_bank[SITE_BANK_W-1:0]][target_field[0]];
+      for (int bank = 0; bank < SITE_BANKS; bank++) begin
+        if (int'(target_bank[SITE_BANK_W-1:0]) == bank) begin
+          target_ack       = site_cfg_ack[bank];
+          target_rdata     = site_cfg_rdata[bank];
+          target_level_hit = site_level_hit[bank];
+          target_level     = site_level[bank][target_field[0]];
+        end
+      end
     end else begin
-      target_ack       = service_cfg_ack[target_bank];
-      target_rdata     = service_cfg_rdata[target_bank];
-      target_level_hit = service_level_hit[target_bank];
-      target_level     = service_level[target_bank][target_field[0]];
+      for (int bank = 0; bank < SERVICE_BANKS; bank++) begin
+        if (int'(target_bank) == bank) begin
+          target_ack       = service_cfg_ack[bank];
+          target_rdata     = service_cfg_rdata[bank];
+          target_level_hit = service_level_hit[bank];
+          target_level     = service_level[bank][target_field[0]];
+        end
+      end
     end
   end
 
@@ -408,8 +435,8 @@ module bqt_shp
   // Site banks
   // ==========================================================================
 
-  logic [SITE_BANKS-1:0][SITE_DEPTH*LANES-1:0] site_bank_cir_ok;
-  logic [SITE_BANKS-1:0][SITE_DEPTH*LANES-1:0] site_bank_pir_ok;
+  logic [SITE_BANKS-1:0][SITE_DEPTH*SITE_LANES-1:0] site_bank_cir_ok;
+  logic [SITE_BANKS-1:0][SITE_DEPTH*SITE_LANES-1:0] site_bank_pir_ok;
 
   for (genvar bank = 0; bank < SITE_BANKS; bank++) begin : g_site_bank
     bqt_shp_bank #(
@@ -418,7 +445,8 @@ module bqt_shp
         .BANKS(SITE_BANKS),
         .BANK (bank),
         .SLOTS(SITE_SLOTS),
-        .SHIFT(SITE_SHIFT)
+        .SHIFT(SITE_SHIFT),
+        .LANES(SITE_LANES)
     ) u_bank (
         .clk          (clk),
         .rst_n        (rst_n),
@@ -450,7 +478,7 @@ module bqt_shp
 
   for (genvar site = 0; site < SITES; site++) begin : g_site_ok
     localparam int unsigned WORD = site / LANES;
-    localparam int unsigned SLOT = (WORD / SITE_BANKS) * LANES + site % LANES;
+    localparam int unsigned SLOT = (WORD / SITE_BANKS) * SITE_LANES + site % LANES;
     assign site_cir_ok[site] = site_bank_cir_ok[WORD%SITE_BANKS][SLOT];
     assign site_pir_ok[site] = site_bank_pir_ok[WORD%SITE_BANKS][SLOT];
   end
@@ -459,8 +487,8 @@ module bqt_shp
   // Service banks
   // ==========================================================================
 
-  logic [SERVICE_BANKS-1:0][SERVICE_DEPTH*LANES-1:0] service_bank_cir_ok;
-  logic [SERVICE_BANKS-1:0][SERVICE_DEPTH*LANES-1:0] service_bank_pir_ok;
+  logic [SERVICE_BANKS-1:0][SERVICE_DEPTH*SERVICE_LANES-1:0] service_bank_cir_ok;
+  logic [SERVICE_BANKS-1:0][SERVICE_DEPTH*SERVICE_LANES-1:0] service_bank_pir_ok;
 
   for (genvar bank = 0; bank < SERVICE_BANKS; bank++) begin : g_service_bank
     bqt_shp_bank #(
@@ -469,7 +497,8 @@ module bqt_shp
         .BANKS(SERVICE_BANKS),
         .BANK (bank),
         .SLOTS(SERVICE_SLOTS),
-        .SHIFT(SERVICE_SHIFT)
+        .SHIFT(SERVICE_SHIFT),
+        .LANES(SERVICE_LANES)
     ) u_bank (
         .clk          (clk),
         .rst_n        (rst_n),
@@ -501,7 +530,7 @@ module bqt_shp
 
   for (genvar service = 0; service < SERVICES; service++) begin : g_service_ok
     localparam int unsigned WORD = service / LANES;
-    localparam int unsigned SLOT = (WORD / SERVICE_BANKS) * LANES + service % LANES;
+    localparam int unsigned SLOT = (WORD / SERVICE_BANKS) * SERVICE_LANES + service % LANES;
     assign service_cir_ok[service] = service_bank_cir_ok[WORD%SERVICE_BANKS][SLOT];
     assign service_pir_ok[service] = service_bank_pir_ok[WORD%SERVICE_BANKS][SLOT];
   end

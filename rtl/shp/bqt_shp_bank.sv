@@ -6,19 +6,20 @@
 module bqt_shp_bank
   import bqt_pkg::*;
 #(
-    parameter  bqt_cfg_t    CFG      = BQT_CFG_FULL,
-    parameter  int unsigned NODES    = CFG.services,
-    parameter  int unsigned BANKS    = 4,
-    parameter  int unsigned BANK     = 0,
-    parameter  int unsigned SLOTS    = 32,
-    parameter  int unsigned SHIFT    = 6,
-    localparam int unsigned LANES    = 8,
-    localparam int unsigned LANE_W   = 3,
-    localparam int unsigned WORDS    = (NODES + LANES - 1) / LANES,
-    localparam int unsigned DEPTH    = (WORDS + BANKS - 1) / BANKS,
-    localparam int unsigned SLOT_W   = $clog2(SLOTS),
-    localparam int unsigned INT_W    = 22,
-    localparam int unsigned AMOUNT_W = LEN_W + 1
+    parameter  bqt_cfg_t    CFG       = BQT_CFG_FULL,
+    parameter  int unsigned NODES     = CFG.services,
+    parameter  int unsigned BANKS     = 4,
+    parameter  int unsigned BANK      = 0,
+    parameter  int unsigned SLOTS     = 32,
+    parameter  int unsigned SHIFT     = 6,
+    parameter  int unsigned LANES     = 8,
+    localparam int unsigned LANE_W    = 3,
+    localparam int unsigned LANE_BITS = $clog2(LANES),
+    localparam int unsigned WORDS     = (NODES + LANES - 1) / LANES,
+    localparam int unsigned DEPTH     = (WORDS + BANKS - 1) / BANKS,
+    localparam int unsigned SLOT_W    = $clog2(SLOTS),
+    localparam int unsigned INT_W     = 22,
+    localparam int unsigned AMOUNT_W  = LEN_W + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -187,9 +188,9 @@ module bqt_shp_bank
       end
     end
     if (cfg_field[0]) begin
-      shape_wmask[cfg_lane][cfg_field[1]].burst = '1;
+      shape_wmask[cfg_lane[LANE_BITS-1:0]][cfg_field[1]].burst = '1;
     end else begin
-      shape_wmask[cfg_lane][cfg_field[1]].rate = '1;
+      shape_wmask[cfg_lane[LANE_BITS-1:0]][cfg_field[1]].rate = '1;
     end
   end
 
@@ -250,7 +251,7 @@ module bqt_shp_bank
     end
   end
 
-  assign cfg_shape = shape_rdata[cfg_lane_q][cfg_field_q[1]];
+  assign cfg_shape = shape_rdata[cfg_lane_q[LANE_BITS-1:0]][cfg_field_q[1]];
   assign cfg_rdata = cfg_field_q[0] ? CSR_DATA_W'(cfg_shape.burst) : cfg_shape.rate;
 
   // ==========================================================================
@@ -342,8 +343,8 @@ module bqt_shp_bank
     end
   end
 
-  assign lane_charged = charged_word[s1_lane];
-  assign charge_node  = NODE_IDX_W'({s1_index, s1_lane});
+  assign lane_charged = charged_word[s1_lane[LANE_BITS-1:0]];
+  assign charge_node  = NODE_IDX_W'({s1_index, s1_lane[LANE_BITS-1:0]});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -398,26 +399,27 @@ module bqt_shp_bank
     end
   end
 
+  // Stage 2 registers take their inputs in every cycle. Only a cycle that
+  // follows a refresh read uses them, as s2_valid marks, and an enable would
+  // cost a multiplexer on each bit.
   always_ff @(posedge clk) begin
-    if (s1_refresh) begin
-      s2_index  <= s1_index;
-      s2_int    <= current;
-      s2_inc_hi <= inc_hi;
-      s2_carry  <= carry;
-      s2_frac   <= frac_sum;
-      for (int lane = 0; lane < LANES; lane++) begin
-        for (int bucket = 0; bucket < 2; bucket++) begin
-          s2_burst[lane][bucket]   <= shape_rdata[lane][bucket].burst;
-          s2_nonzero[lane][bucket] <= shape_rdata[lane][bucket].rate != '0;
-        end
-      end
+    s2_index  <= s1_index;
+    s2_int    <= current;
+    s2_inc_hi <= inc_hi;
+    s2_carry  <= carry;
+    s2_frac   <= frac_sum;
+    for (int lane = 0; lane < LANES; lane++) begin
       for (int bucket = 0; bucket < 2; bucket++) begin
-        s2_merge_int[bucket]     <= current[charge_lane][bucket];
-        s2_merge_inc_hi[bucket]  <= inc_hi[charge_lane][bucket];
-        s2_merge_carry[bucket]   <= carry[charge_lane][bucket];
-        s2_merge_burst[bucket]   <= shape_rdata[charge_lane][bucket].burst;
-        s2_merge_nonzero[bucket] <= shape_rdata[charge_lane][bucket].rate != '0;
+        s2_burst[lane][bucket]   <= shape_rdata[lane][bucket].burst;
+        s2_nonzero[lane][bucket] <= shape_rdata[lane][bucket].rate != '0;
       end
+    end
+    for (int bucket = 0; bucket < 2; bucket++) begin
+      s2_merge_int[bucket]     <= current[charge_lane[LANE_BITS-1:0]][bucket];
+      s2_merge_inc_hi[bucket]  <= inc_hi[charge_lane[LANE_BITS-1:0]][bucket];
+      s2_merge_carry[bucket]   <= carry[charge_lane[LANE_BITS-1:0]][bucket];
+      s2_merge_burst[bucket]   <= shape_rdata[charge_lane[LANE_BITS-1:0]][bucket].burst;
+      s2_merge_nonzero[bucket] <= shape_rdata[charge_lane[LANE_BITS-1:0]][bucket].rate != '0;
     end
   end
 
@@ -574,10 +576,10 @@ module bqt_shp_bank
   logic read_hit;
   logic write_hit;
 
-  assign read_hit  = s1_refresh && s1_index == level_index;
+  assign read_hit = s1_refresh && s1_index == level_index;
   assign write_hit = q2_valid && q2_index == level_index;
   assign level_hit = read_hit || write_hit;
-  assign level     = read_hit ? current[level_lane] : q2_word[level_lane];
+  assign level = read_hit ? current[level_lane[LANE_BITS-1:0]] : q2_word[level_lane[LANE_BITS-1:0]];
 
   // ==========================================================================
   // Assertions
@@ -612,11 +614,9 @@ module bqt_shp_bank
   end
 
   always_ff @(posedge clk) begin
-    if (s1_refresh) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        for (int bucket = 0; bucket < 2; bucket++) begin
-          s2_rate[lane][bucket] <= shape_rdata[lane][bucket].rate;
-        end
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int bucket = 0; bucket < 2; bucket++) begin
+        s2_rate[lane][bucket] <= shape_rdata[lane][bucket].rate;
       end
     end
   end
