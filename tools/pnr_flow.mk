@@ -30,41 +30,71 @@ bqt-signoff:
 # Equivalence of the routed netlist with its RTL
 # ============================================================================
 
+# The proof takes two steps, each in a folder of its own. The routed netlist
+# is compared with the synthesized one register by register, since layout
+# moves no register. The synthesized netlist is then compared with the RTL
+# from the reset, with the synthesis stages as hints, which describe that
+# netlist and not the routed one. Units hold registers without a reset, so
+# the designs differ from some power-up states, hence mode reset there.
 # eqcheck refuses inputs in its own folder, so they lie one folder below.
-# Units hold registers without a reset, so the designs differ from some
-# power-up states: both are compared from the reset, in mode reset.
-BQT_EQUIV_DIR  ?= $(WORK_HOME)/equiv/$(DESIGN_NICKNAME)
-BQT_PARAMETER   = $(word 1,$(VERILOG_TOP_PARAMS))=$(word 2,$(VERILOG_TOP_PARAMS))
-BQT_FINAL       = $(RESULTS_DIR)/6_final.v
-BQT_COMMA      := ,
-BQT_HAS_PCLK    = $(shell grep -q '^ *input pclk;' $(BQT_FINAL) && echo yes)
-BQT_CLOCKS      = 'clk'$(if $(BQT_HAS_PCLK),$(BQT_COMMA) 'pclk')
+# The register unit keeps its registers by name in synthesis, so both of its
+# steps pair them and keep the control rule, which checks the crossings.
+BQT_EQUIV_DIR    ?= $(WORK_HOME)/equiv/$(DESIGN_NICKNAME)
+BQT_EQUIV_BUDGET ?= 3600
+BQT_PARAMETER     = $(word 1,$(VERILOG_TOP_PARAMS))=$(word 2,$(VERILOG_TOP_PARAMS))
+BQT_FINAL         = $(RESULTS_DIR)/6_final.v
+BQT_SYNTH_NET     = $(BQT_NETLIST_DIR)/$(DESIGN_NAME).v
+BQT_COMMA        := ,
+BQT_HAS_PCLK      = $(shell grep -q '^ *input pclk;' $(BQT_FINAL) && echo yes)
+BQT_CLOCKS        = 'clk'$(if $(BQT_HAS_PCLK),$(BQT_COMMA) 'pclk')
+BQT_LIBERTY       = $(foreach lib,$(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS),'$(lib)',)
+
+# Lines that both jobs share, as shell commands
+BQT_JOB_COMMON = \
+    echo "verilog_design1_top: '$(DESIGN_NAME)'"; \
+    echo "verilog_design2_top: '$(DESIGN_NAME)'"; \
+    echo "liberty_files: [$(BQT_LIBERTY) ]" | sed 's/, \]/]/'; \
+    echo "clock: [$(BQT_CLOCKS)]"; \
+    echo "budget_wall_s: $(BQT_EQUIV_BUDGET)"; \
+    echo "report_json: 'report.json'"; \
+    echo "log_file: 'eqcheck.log'"
+
+# Runs the job of one folder, keeping its exit code and verdict
+BQT_JOB_RUN = eqcheck --config job.yaml > run.log 2>&1; \
+    echo $$? > exit_code; grep Verdict run.log | tail -1 > verdict.txt
 
 .PHONY: bqt-equiv
 bqt-equiv:
 	@rm -rf $(BQT_EQUIV_DIR)
-	@mkdir -p $(BQT_EQUIV_DIR)/in
-	@cp $(BQT_FINAL) $(BQT_EQUIV_DIR)/in/net.v
+	@mkdir -p $(BQT_EQUIV_DIR)/layout/in $(BQT_EQUIV_DIR)/synthesis/in
+
+	@cp $(BQT_SYNTH_NET) $(BQT_EQUIV_DIR)/layout/in/synth.v
+	@cp $(BQT_FINAL) $(BQT_EQUIV_DIR)/layout/in/net.v
+	@{ echo "input_paths: ['in/synth.v', 'in/net.v']"; \
+	   echo "registers: paired"; \
+	   $(BQT_JOB_COMMON); \
+	 } > $(BQT_EQUIV_DIR)/layout/job.yaml
+	cd $(BQT_EQUIV_DIR)/layout && $(BQT_JOB_RUN)
+
+	@cp $(BQT_SYNTH_NET) $(BQT_EQUIV_DIR)/synthesis/in/net.v
 	gatesyn ref --top $(DESIGN_NAME) -G "$(BQT_PARAMETER)" $(foreach lib,$(ADDITIONAL_LIBS),--lib $(lib)) \
-	    --findings $(BQT_EQUIV_DIR)/in/ref.found -o $(BQT_EQUIV_DIR)/in/ref.v $(VERILOG_FILES) \
-	    > $(BQT_EQUIV_DIR)/ref.log 2>&1
+	    --findings $(BQT_EQUIV_DIR)/synthesis/in/ref.found -o $(BQT_EQUIV_DIR)/synthesis/in/ref.v \
+	    $(VERILOG_FILES) > $(BQT_EQUIV_DIR)/synthesis/ref.log 2>&1
 	@{ echo "input_paths:"; \
 	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	   echo "verilog_design1_top: '$(DESIGN_NAME)'"; \
-	   echo "verilog_design2_top: '$(DESIGN_NAME)'"; \
-	   echo "liberty_files: [$(foreach lib,$(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS),'$(lib)',) ]" | sed 's/, \]/]/'; \
 	   echo "mode: reset"; \
+	   $(if $(BQT_HAS_PCLK),echo "registers: paired";) \
 	   echo "reset: {rst_n: 0$(if $(BQT_HAS_PCLK),$(BQT_COMMA) presetn: 0)}"; \
 	   echo "reset_cycles: 4"; \
 	   echo "golden_x: free"; \
 	   echo "coarse_cells: true"; \
-	   echo "clock: [$(BQT_CLOCKS)]"; \
-	   $(if $(BQT_HAS_PCLK),echo "control_rule: off";) \
 	   echo "hints: ['$(abspath $(BQT_NETLIST_DIR))/stages']"; \
-	   echo "budget_wall_s: 3600"; \
-	   echo "report_json: 'report.json'"; \
-	   echo "log_file: 'eqcheck.log'"; \
-	 } > $(BQT_EQUIV_DIR)/job.yaml
-	cd $(BQT_EQUIV_DIR) && eqcheck --config job.yaml > run.log 2>&1; \
-	  echo $$? > exit_code; grep Verdict run.log | tail -1 > verdict.txt; exit $$(cat exit_code)
+	   $(BQT_JOB_COMMON); \
+	 } > $(BQT_EQUIV_DIR)/synthesis/job.yaml
+	cd $(BQT_EQUIV_DIR)/synthesis && $(BQT_JOB_RUN)
+
+	@cd $(BQT_EQUIV_DIR) && \
+	  { echo "layout: $$(cat layout/verdict.txt)"; echo "synthesis: $$(cat synthesis/verdict.txt)"; } > verdict.txt; \
+	  code=$$(cat layout/exit_code); [ "$$code" = 0 ] && code=$$(cat synthesis/exit_code); \
+	  echo $$code > exit_code; exit $$code
