@@ -42,24 +42,37 @@ known failure still runs in ``make test``, which counts it apart.
        vectors are registered, and the pick chooses among the groups. The
        head-length request and the service table address still leave from
        the combinational pick.
-   * - Configuration writes racing decisions
-     - The specification lets a decision use the old or the new value of a
-       configuration write. The reference model applies a write when its APB
-       access ends, so a test keeps ingress idle around such a write, and the
-       race is not checked.
+   * - Configuration writes racing decisions, partly checked
+     - ``top_config_race_1`` races QCFG, SHARED_LIMIT, a pair's XOFF_THRESH and
+       HEADROOM and a WRED maximum against admission decisions, and accepts
+       either value for frames inside the window of section 10 of the
+       specification. LOSSLESS, PORT_MAX_LEN, the other WRED fields and
+       PORT_CTRL enable are not raced against decisions. The model's
+       ``pfc_xoff`` check is blind for 1,000 cycles after each threshold
+       write. ``top_quantum_race_1`` checks quantum writes under traffic for
+       loss, order and the shares after them, not decision by decision.
+   * - Concurrent cases without a test
+     - Section 5 of the test plan lists the cases of section 10 of the
+       specification that no test provokes, among them OVERHEAD and PRIO_MAP
+       writes under traffic and a credit return beside a beat read in one
+       cycle. ``top_reg_races_1`` sweeps each register write over a range of
+       cycles, but from the ports it cannot tell an event in the cycle of a
+       clear from one in the cycle after it, and it assumes that a core write
+       has landed when its access completes.
    * - Express decisions of the admission test are checked as a range
      - The express ports of ``top_admission_1`` are held with one credit, and
        the reference model counts the head frame of such a port as possibly
        read. Its express decisions are checked against the range of possible
        outcomes, and only the other decisions must match exactly.
        ``top_express_full_1`` has the same limit.
-   * - Loose checks of the pause and service-bound tests
-     - ``top_pause_1`` allows each DWRR priority 2 x 64 x (quantum + frame +
-       overhead) per interval, more than a priority's share in 8,000 cycles,
-       so only its zero, strict and paused cases are tight. DWRR shares are
-       checked by ``top_shaping_1``. The service bound of section 6.6 is
-       checked at 64 and 65 bytes only, because at 1,518 bytes and above the
-       buffer cannot hold a frame for every service at once.
+   * - Service bound checked at small frames only
+     - The service bound of section 6.6 is checked at 64 and 65 bytes only,
+       because at 1,518 bytes and above the buffer cannot hold a frame for
+       every service at once. ``top_pause_1`` gives each queue one frame
+       length, and DWRR with mixed lengths is checked by ``top_shaping_1``.
+       The specification does not say what happens to a paused queue's
+       deficit, and the pause test leaves out services whose turn spans a
+       pause change.
    * - Packed register files assume old data on masked bits
      - RAM wrappers pack narrow one-read one-write arrays several entries to a
        register-file word. A read of a word while another entry of it is
@@ -68,15 +81,16 @@ known failure still runs in ``make test``, which counts it apart.
        macros states it. The proofs read the RAM models with the synthesis
        macro set, where a read that meets a write returns the old word, so
        only simulation would catch a design that relies on such a read.
-   * - Queue manager list proofs are bounded
-     - The link-table and allocator proofs are unbounded. The order,
-       head-view and two-service head-view proofs hold to 23, 21 and 28
-       steps. The sweep takes 10 steps with one service and 18 with two, so
-       they cover 13, 11 and 10 cycles of traffic, enough to fill a queue
-       with all four packets but not to drain and refill it. Deeper runs grow
-       about 2.5 times a step, and an induction with list invariants did not
-       finish. The same properties run as concurrent assertions in the queue
-       manager's unit testbench.
+   * - Queue manager list proofs at a small size
+     - The order, head-view and two-service head-view proofs are unbounded,
+       by induction of length one, but only at four cells and four queues
+       with narrow lengths and attributes. Their invariants name the queue
+       manager's pipeline registers and RAM arrays, so a renamed register or
+       a changed queue-state layout fails the proof until the invariants
+       follow. The invariants run only in the proof. The order, head-view,
+       non-empty and link checks they support run as concurrent assertions in
+       the queue manager's unit testbench.
+
    * - Coverage is not in CI
      - ``make coverage`` has not completed a full run. From 20 of its runs it
        measured 97.7% of the RTL's lines and 96.2% of its branches, with 68
@@ -84,13 +98,17 @@ known failure still runs in ``make test``, which counts it apart.
        A test that ends in a failure writes no coverage data. CI runs lint,
        the structural check, the frame-library check, ``make formal``,
        ``make mutants`` and ``make test``.
-   * - Mutant table holds 29 rows
-     - Row m18 left the table when its line left the statistics block, and no
-       row has been drawn in its place yet. ``make mutants`` kills 22 rows,
-       proves 5 equivalent (m23, m24, m28, m31, m32) and waives 2 (m11, m13)
-       with reasons in the table. The proofs of m23 and m32 are whole-module
+   * - Mutant draws leave out the scheduler and shaper
+     - Row m33 was drawn in place of m18, from the statistics file that held
+       it. Rows m34 to m41 were drawn from lines changed after the previous
+       draw, with the package functions included and the scheduler and
+       shaper files left out, because those files were being changed while
+       the draw was made. ``make mutants`` kills 30 of 38 rows, proves 6
+       equivalent (m23, m24, m28, m31, m32, m37) and waives 2 (m11, m13) with
+       reasons in the table. The proofs of m23, m32 and m37 are whole-module
        equivalence scripts at a small configuration, because a proof cut at
        every register cannot follow the state those mutants change.
+
    * - Layout unit by unit
      - ``make pnr`` lays out each unit alone at a small configuration (2
        ports, 4 sites, 8 services, 2 banks of 64 cells), because the top

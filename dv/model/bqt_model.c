@@ -71,6 +71,9 @@
 #define XOFF_BITS        (MAX_PORTS * 8)
 #define XEVENT_SIZE      (1 << 15)
 #define DEFER_SIZE       64
+#define RACE_SIZE        16
+#define RACE_STORES      5
+#define RACE_COMBOS      64
 
 #define DEFER_COUNT      0
 #define DEFER_HWM        1
@@ -161,6 +164,18 @@ typedef struct {
   int     updates_avg;
   int64_t avg;
 } verdict_t;
+
+// One configuration write in flight: the store holds after, and decisions
+// from start - DECISION_WINDOW to end may still have used before
+typedef struct {
+  uint32_t *store;
+  uint32_t  before;
+  uint32_t  after;
+  uint64_t  start;
+  uint64_t  end;
+  int       ended;
+  int       settled;
+} race_t;
 
 typedef struct {
   int      active;
@@ -333,9 +348,44 @@ static int        deferred_len;
 static int        lossless_buffered;
 static uint64_t   model_now;
 
+static uint32_t   race_express_limit;
+static uint32_t   race_express_max_len;
+static uint64_t   race_from;
+static uint64_t   race_until;
+static int        race_open;
+static int64_t    express_race_decisions;
+
+#define LFSR_GUESSES 256
+
+typedef struct {
+  int      alive;
+  int      same_cycle;
+  int64_t  first;
+  uint32_t value;
+} lfsr_guess_t;
+
+static lfsr_guess_t lfsr_guesses[LFSR_GUESSES];
+static int        lfsr_guess_len;
+static int        lfsr_race_on;
+static int        lfsr_pending;
+static uint32_t   lfsr_pending_value;
+static uint32_t   lfsr_written;
+static int        lfsr_written_valid;
+static uint64_t   lfsr_from;
+static uint64_t   lfsr_until;
+static int64_t    lfsr_decision;
+static int64_t    lfsr_checked;
+
 static int        snapshot_addr = -1;
 static uint64_t   snapshot_low;
 static int64_t    range_reads;
+
+static race_t     races[RACE_SIZE];
+static int        race_len;
+static int64_t    race_decisions;
+static int64_t    race_split;
+static int64_t    race_old;
+static int64_t    race_new;
 
 static char     messages[MSG_SIZE][MSG_LEN];
 static int      msg_head;
@@ -792,6 +842,8 @@ static uint64_t stat_value(int kind, int index);
 static uint64_t stat_possible(int kind, int index);
 static void     xoff_config_write(uint32_t addr);
 static void     defer(int kind, int pair, int value, int low);
+static void     race_forget(uint32_t *store);
+static void     lfsr_race_read(uint32_t seen, int compare);
 
 // Counter widths, so that a read can be matched modulo the width
 static uint64_t stat_mask(int kind)
@@ -820,6 +872,7 @@ int bqt_model_reg_write(int addr, int data)
       if (window == 0x1) {
         xoff_config_write((uint32_t)addr);
       }
+      race_forget(d.store);
       *d.store = value & d.mask;
       if (window == 0x3) {
         topology_dirty = 1;
@@ -830,6 +883,10 @@ int bqt_model_reg_write(int addr, int data)
       return 0;
     case REG_LFSR:
       cfg.lfsr = value ? value : 1;
+      if (lfsr_race_on && lfsr_until == UINT64_MAX) {
+        lfsr_written       = cfg.lfsr;
+        lfsr_written_valid = 1;
+      }
       return 0;
     case REG_HWM:
       xpairs[d.stat_index].hwm_high   = xpairs[d.stat_index].high_headroom;
@@ -949,6 +1006,11 @@ int bqt_model_read_end(int addr, int value, int slverr, int compare)
     if (compare) {
       defer(d.kind == REG_XOFF_COUNT ? DEFER_COUNT : DEFER_HWM, d.stat_index, value, (int)low);
     }
+    return error_count - before;
+  }
+
+  if (d.kind == REG_LFSR && lfsr_race_on) {
+    lfsr_race_read(seen, compare);
     return error_count - before;
   }
 
@@ -1711,6 +1773,605 @@ static void lfsr_step(void)
   cfg.lfsr = (cfg.lfsr >> 1) ^ ((cfg.lfsr & 1) ? 0x80200003u : 0u);
 }
 
+// Whether the DUT outcome is one that a pair of verdicts allows: 1 when it
+// is, 0 when it is not, -1 when the pool must wait for the enqueue report
+static int outcome_allowed(const verdict_t *vh, const verdict_t *vl, int accepted, int reason,
+                           int *pool)
+{
+  int dut_rank;
+
+  *pool = POOL_NONE;
+  if (vh->reason == vl->reason && vh->pool == vl->pool) {
+    int model_accept = vh->reason == DROP_NONE;
+    if (model_accept != accepted || (!accepted && reason != vh->reason)) return 0;
+    if (accepted) *pool = vh->pool;
+    return 1;
+  }
+  dut_rank = rank_of(vh->path, accepted, reason, POOL_NONE);
+  if (accepted && vh->path == 2) {
+    if (vh->rank <= 1 && vl->rank >= 2) {
+      if (hints_received <= regular_admitted) return -1;
+      *pool = hint_pool[regular_admitted % HINT_SIZE];
+    } else {
+      *pool = vl->rank >= 2 ? POOL_SHARED : POOL_HEADROOM;
+    }
+    dut_rank = rank_of(2, 1, 0, *pool);
+  } else if (accepted) {
+    *pool = vh->path == 1 ? POOL_EXPRESS : POOL_SHARED;
+  }
+  return dut_rank >= vh->rank && dut_rank <= vl->rank;
+}
+
+// ============================================================================
+// Configuration writes racing decisions
+// ============================================================================
+
+// Pair of a regular lossless frame, or -1
+static int race_pair(const frame_t *f)
+{
+  int c;
+
+  if (f->express || f->qid >= MAX_QUEUES) return -1;
+  c = lossless_class(f->prio);
+  return c < 0 ? -1 : 2 * f->in_port + c;
+}
+
+// WRED profile and color of a WRED_MIN, WRED_MAX or WRED_SLOPE store, as
+// profile x 3 + color, or -1
+static int race_wred_slot(const uint32_t *store)
+{
+  const uint32_t *tables[3] = {&cfg.wred_min[0][0], &cfg.wred_max[0][0], &cfg.wred_slope[0][0]};
+  int             t;
+
+  for (t = 0; t < 3; t++) {
+    if (store >= tables[t] && store < tables[t] + WRED_PROFILES * 3) return (int)(store - tables[t]);
+  }
+  return -1;
+}
+
+// Whether a regular frame's queue may have used a WRED profile, under its
+// QCFG or any value of QCFG still racing
+static int race_profile_possible(const frame_t *f, int profile)
+{
+  int i;
+
+  if ((int)((cfg.qcfg[f->qid] >> 5) & 0xF) == profile) return 1;
+  for (i = 0; i < race_len; i++) {
+    if (races[i].store != &cfg.qcfg[f->qid]) continue;
+    if ((int)((races[i].before >> 5) & 0xF) == profile) return 1;
+    if ((int)((races[i].after >> 5) & 0xF) == profile) return 1;
+  }
+  return 0;
+}
+
+// The registers that judge reads for a frame and that may be raced
+static int race_touches(const race_t *r, const frame_t *f)
+{
+  int pair = race_pair(f);
+  int slot = race_wred_slot(r->store);
+
+  if (r->store == &cfg.shared_limit) return 1;
+  if (pair >= 0 && (r->store == &cfg.xoff_thresh[pair] || r->store == &cfg.headroom[pair])) return 1;
+  if (f->express || f->qid >= MAX_QUEUES) return 0;
+  if (slot >= 0) {
+    int color = f->color > 2 ? 2 : f->color;
+    return slot % 3 == color && race_profile_possible(f, slot / 3);
+  }
+  return r->store == &cfg.qcfg[f->qid];
+}
+
+static int race_store_known(const uint32_t *store)
+{
+  return store == &cfg.shared_limit ||
+         (store >= &cfg.qcfg[0] && store < &cfg.qcfg[MAX_QUEUES]) ||
+         (store >= &cfg.xoff_thresh[0] && store < &cfg.xoff_thresh[MAX_PAIRS]) ||
+         (store >= &cfg.headroom[0] && store < &cfg.headroom[MAX_PAIRS]) ||
+         race_wred_slot(store) >= 0;
+}
+
+static void race_forget(uint32_t *store)
+{
+  int i;
+  int kept = 0;
+
+  for (i = 0; i < race_len; i++) {
+    if (races[i].store != store) races[kept++] = races[i];
+  }
+  race_len = kept;
+}
+
+// Values a store may have held for a decision of a frame whose SOP was at
+// sop: versions low to high, where version 0 is the value before the
+// store's first write in the table and version k the value after its k-th
+static int race_versions(uint32_t *store, uint64_t sop, int index[], uint32_t value[], int *low)
+{
+  int count = 0;
+  int lowest = 0;
+  int highest = 0;
+  int i;
+
+  for (i = 0; i < race_len; i++) {
+    const race_t *r = &races[i];
+    if (r->store != store) continue;
+    if (count == 0) {
+      index[0] = -1;
+      value[0] = r->before;
+      count = 1;
+    }
+    index[count] = i;
+    value[count] = r->after;
+    if (r->settled || (r->ended && r->end < sop)) lowest = count;
+    if (r->start <= sop + DECISION_WINDOW) highest = count;
+    count++;
+  }
+  if (highest < lowest) highest = lowest;
+  *low = lowest;
+  return count == 0 ? 0 : highest + 1;
+}
+
+// Every later decision uses version k or a newer one, so older writes to the
+// store leave the table
+static void race_settle(uint32_t *store, int k)
+{
+  int i;
+  int seen = 0;
+  int total = 0;
+  int kept = 0;
+
+  for (i = 0; i < race_len; i++) total += races[i].store == store;
+  if (k >= total) {
+    race_forget(store);
+    return;
+  }
+  for (i = 0; i < race_len; i++) {
+    if (races[i].store == store) {
+      seen++;
+      if (seen < k) continue;
+      if (seen == k) races[i].settled = 1;
+    }
+    races[kept++] = races[i];
+  }
+  race_len = kept;
+}
+
+// A write that ended before the SOP of every undecided frame is seen by all
+// of them, and by every later frame
+static void race_prune(uint64_t now)
+{
+  uint64_t oldest = now;
+  int      i;
+  int      kept = 0;
+
+  if (ingress_frame) oldest = ingress_frame->sop_cycle;
+  if (pend_len) oldest = pending[pend_head]->sop_cycle;
+  for (i = 0; i < race_len; i++) {
+    if (!(races[i].ended && races[i].end < oldest)) races[kept++] = races[i];
+  }
+  race_len = kept;
+}
+
+void bqt_model_race_begin(int addr, int data, long long cycle)
+{
+  regdesc_t d = decode((uint32_t)addr);
+  race_t   *r;
+
+  if (d.kind != REG_RW || !race_store_known(d.store)) {
+    fail("racing write to %05x, which is not a QCFG, SHARED_LIMIT, XOFF_THRESH, HEADROOM or WRED "
+         "threshold register", addr);
+    return;
+  }
+  if ((((uint32_t)addr >> 16) & 0xF) == 0x1) xoff_config_write((uint32_t)addr);
+  race_prune((uint64_t)cycle);
+  if (race_len == RACE_SIZE) {
+    fail("more than %d racing writes outstanding", RACE_SIZE);
+    return;
+  }
+  r = &races[race_len++];
+  r->store   = d.store;
+  r->before  = *d.store;
+  r->after   = (uint32_t)data & d.mask;
+  r->start   = (uint64_t)cycle;
+  r->end     = 0;
+  r->ended   = 0;
+  r->settled = 0;
+  *d.store   = r->after;
+}
+
+void bqt_model_race_end(int addr, long long cycle)
+{
+  regdesc_t d = decode((uint32_t)addr);
+  int       i;
+
+  for (i = race_len - 1; i >= 0; i--) {
+    if (races[i].store == d.store && !races[i].ended) {
+      races[i].end   = (uint64_t)cycle;
+      races[i].ended = 1;
+      return;
+    }
+  }
+}
+
+// A decision inside the window of one or more writes is judged under every
+// value each store may have held, and must match at least one. Decisions
+// also never go back to an older value once one has used a newer one.
+static int race_decide(frame_t *f, int accepted, int reason, int *pool, verdict_t *vh_out,
+                       verdict_t *vl_out)
+{
+  uint32_t   *stores[RACE_STORES];
+  int         index[RACE_STORES][RACE_SIZE + 1];
+  uint32_t    value[RACE_STORES][RACE_SIZE + 1];
+  int         low[RACE_STORES];
+  int         count[RACE_STORES];
+  int         first[RACE_STORES];
+  uint32_t    saved[RACE_STORES];
+  int         match[RACE_COMBOS];
+  int         chosen[RACE_COMBOS];
+  verdict_t   high_v[RACE_COMBOS];
+  verdict_t   low_v[RACE_COMBOS];
+  int         nstores = 0;
+  int         combos = 1;
+  int         allowed = 0;
+  int         differ = 0;
+  int         pools_differ = 0;
+  int         any_old = 0;
+  int         any_new = 0;
+  int         c;
+  int         k;
+  int         i;
+  occupancy_t high;
+  occupancy_t low_occ;
+  int64_t     avg_hi = f->qid < MAX_QUEUES ? queues[f->qid].avg_hi : 0;
+  int64_t     avg_lo = f->qid < MAX_QUEUES ? queues[f->qid].avg_lo : 0;
+  int         updates = 0;
+
+  memset(vh_out, 0, sizeof(*vh_out));
+  memset(vl_out, 0, sizeof(*vl_out));
+  for (i = 0; i < race_len; i++) {
+    int known = 0;
+    if (!race_touches(&races[i], f)) continue;
+    for (k = 0; k < nstores; k++) known |= stores[k] == races[i].store;
+    if (!known && nstores < RACE_STORES) stores[nstores++] = races[i].store;
+  }
+  for (k = 0; k < nstores; k++) {
+    count[k] = race_versions(stores[k], f->sop_cycle, index[k], value[k], &low[k]);
+    count[k] -= low[k];
+    combos *= count[k];
+    first[k] = -1;
+    saved[k] = *stores[k];
+  }
+  if (combos > RACE_COMBOS) {
+    fail("frame %llu may have seen %d configurations, more than the model follows",
+         (unsigned long long)f->seq, combos);
+    combos = RACE_COMBOS;
+  }
+
+  for (c = 0; c < combos; c++) {
+    int rest = c;
+    for (k = 0; k < nstores; k++) {
+      int v = low[k] + rest % count[k];
+      rest /= count[k];
+      *stores[k] = value[k][v];
+    }
+    bound_occupancy(f, &high, &low_occ);
+    high_v[c] = judge(f, &high);
+    low_v[c]  = judge(f, &low_occ);
+    match[c]  = outcome_allowed(&high_v[c], &low_v[c], accepted, reason, &chosen[c]);
+    for (k = 0; k < nstores; k++) *stores[k] = saved[k];
+    if (match[c] < 0) return -1;
+    if (c > 0 && (high_v[c].reason != high_v[0].reason || high_v[c].pool != high_v[0].pool ||
+                  low_v[c].reason != low_v[0].reason || low_v[c].pool != low_v[0].pool)) {
+      differ = 1;
+    }
+  }
+
+  // Admitted to shared or headroom under different values: the DUT's
+  // enqueue names the pool
+  for (c = 0; c < combos; c++) {
+    for (i = 0; i < c; i++) {
+      if (match[c] && match[i] && chosen[c] != chosen[i]) pools_differ = 1;
+    }
+  }
+  if (pools_differ) {
+    if (hints_received <= regular_admitted) return -1;
+    for (c = 0; c < combos; c++) {
+      if (match[c] && chosen[c] != hint_pool[regular_admitted % HINT_SIZE]) match[c] = 0;
+    }
+  }
+
+  for (c = 0; c < combos; c++) {
+    int rest = c;
+    if (!match[c]) continue;
+    for (k = 0; k < nstores; k++) {
+      int v = low[k] + rest % count[k];
+      rest /= count[k];
+      if (first[k] < 0 || v < first[k]) first[k] = v;
+      if (v == low[k]) any_old = 1;
+      else any_new = 1;
+    }
+    if (!allowed) *pool = chosen[c];
+    allowed++;
+    if (high_v[c].updates_avg) {
+      updates = 1;
+      if (high_v[c].avg > avg_hi) avg_hi = high_v[c].avg;
+      if (low_v[c].avg < avg_lo) avg_lo = low_v[c].avg;
+    }
+  }
+
+  race_decisions++;
+  if (differ) {
+    race_split++;
+    if (allowed && !any_new) race_old++;
+    if (allowed && !any_old) race_new++;
+  }
+  if (!allowed) {
+    fail("admission of frame %llu (qid %d, in_port %d, %d cells) at cycle %llu: DUT %s %s, "
+         "which none of the %d configurations it may have seen gives",
+         (unsigned long long)f->seq, f->qid, f->in_port, f->cells,
+         (unsigned long long)f->sop_cycle, accepted ? "accepted" : "dropped",
+         accepted ? "" : reason_name(reason), combos);
+    return 0;
+  }
+  for (k = 0; k < nstores; k++) {
+    if (first[k] > 0) race_settle(stores[k], first[k]);
+  }
+
+  vh_out->updates_avg = updates;
+  vh_out->avg         = avg_hi;
+  vl_out->avg         = avg_lo;
+  return 1;
+}
+
+static int race_pending(const frame_t *f)
+{
+  int i;
+
+  for (i = 0; i < race_len; i++) {
+    if (race_touches(&races[i], f)) return 1;
+  }
+  return 0;
+}
+
+// ============================================================================
+// Express limits written under traffic
+// ============================================================================
+
+// The test opens the window before its EXPRESS_LIMIT or EXPRESS_MAX_LEN write
+// starts and closes it when the access has ended. Express decisions that can
+// fall inside it may use the values from before the write.
+void bqt_model_express_race(int open)
+{
+  if (open) {
+    race_express_limit   = cfg.express_limit;
+    race_express_max_len = cfg.express_max_len;
+    race_from            = model_now;
+    race_until           = UINT64_MAX;
+    race_open            = 1;
+  } else if (race_open) {
+    race_until = model_now;
+  }
+}
+
+long long bqt_model_express_race_decisions(void)
+{
+  return express_race_decisions;
+}
+
+static int race_covers(const frame_t *f)
+{
+  return race_open && f->express && f->sop_cycle + DECISION_WINDOW >= race_from &&
+         f->sop_cycle <= race_until;
+}
+
+// Whether the reported outcome lies between the verdicts at the two bounds
+static int outcome_fits(const verdict_t *high, const verdict_t *low, const stat_event_t *s)
+{
+  int rank;
+
+  if (high->reason == low->reason && high->pool == low->pool) {
+    if (s->accepted) return high->reason == DROP_NONE;
+    return high->reason == s->reason;
+  }
+  rank = rank_of(high->path, s->accepted, s->accepted ? DROP_NONE : s->reason, POOL_NONE);
+  return rank >= high->rank && rank <= low->rank;
+}
+
+static void race_judge(const frame_t *f, const occupancy_t *high, const occupancy_t *low,
+                       const stat_event_t *s, verdict_t *vh, verdict_t *vl)
+{
+  uint32_t  limit   = cfg.express_limit;
+  uint32_t  max_len = cfg.express_max_len;
+  verdict_t oh;
+  verdict_t ol;
+
+  cfg.express_limit   = race_express_limit;
+  cfg.express_max_len = race_express_max_len;
+  oh = judge(f, high);
+  ol = judge(f, low);
+  cfg.express_limit   = limit;
+  cfg.express_max_len = max_len;
+  express_race_decisions++;
+  if (!outcome_fits(vh, vl, s) && outcome_fits(&oh, &ol, s)) {
+    *vh = oh;
+    *vl = ol;
+  }
+}
+
+// ============================================================================
+// LFSR write against decision steps
+// ============================================================================
+
+// While an LFSR write may land among decisions, each possible landing is kept
+// as a guess of the value every later decision uses: before decision "first",
+// or in the cycle of its step, when that decision may use the written value
+// and its step is lost. A landing in the cycle of a step whose decision used
+// the old value is the guess of the next decision. The pending guess is a
+// write that has not landed yet. Guesses that disagree with a WRED outcome or
+// with a read of the register are dropped, and once the survivors agree on
+// the value the next decision uses, the model follows it alone.
+void bqt_model_lfsr_race(int open)
+{
+  if (open) {
+    lfsr_race_on       = 1;
+    lfsr_pending       = 1;
+    lfsr_pending_value = cfg.lfsr;
+    lfsr_guess_len     = 0;
+    lfsr_written_valid = 0;
+    lfsr_from          = model_now;
+    lfsr_until         = UINT64_MAX;
+    lfsr_decision      = 0;
+  } else if (lfsr_race_on) {
+    lfsr_until = model_now;
+  }
+}
+
+long long bqt_model_lfsr_race_checked(void)
+{
+  return lfsr_checked;
+}
+
+static uint32_t lfsr_next(uint32_t value)
+{
+  return (value >> 1) ^ ((value & 1) ? 0x80200003u : 0u);
+}
+
+static void lfsr_add_guess(int same_cycle, uint32_t value)
+{
+  lfsr_guess_t *g;
+
+  if (lfsr_guess_len == LFSR_GUESSES) {
+    fail("more than %d landings of an LFSR write to follow", LFSR_GUESSES);
+    return;
+  }
+  g = &lfsr_guesses[lfsr_guess_len++];
+  g->alive      = 1;
+  g->same_cycle = same_cycle;
+  g->first      = lfsr_decision;
+  g->value      = value;
+}
+
+// Ends the race once every surviving guess gives the next decision one value.
+// A write that may not have landed yet keeps it going.
+static void lfsr_collapse(void)
+{
+  uint32_t value = 0;
+  int      seen  = 0;
+  int      i;
+
+  if (lfsr_until == UINT64_MAX || lfsr_pending) return;
+  for (i = 0; i < lfsr_guess_len; i++) {
+    if (!lfsr_guesses[i].alive) continue;
+    if (seen && lfsr_guesses[i].value != value) return;
+    value = lfsr_guesses[i].value;
+    seen  = 1;
+  }
+  if (seen) cfg.lfsr = value;
+  lfsr_race_on = 0;
+}
+
+static uint32_t lfsr_used(const lfsr_guess_t *g)
+{
+  return g->same_cycle && g->first == lfsr_decision ? lfsr_written : g->value;
+}
+
+static verdict_t lfsr_judge(const frame_t *f, const occupancy_t *o, uint32_t value)
+{
+  uint32_t  saved = cfg.lfsr;
+  verdict_t v;
+
+  cfg.lfsr = value;
+  v        = judge(f, o);
+  cfg.lfsr = saved;
+  return v;
+}
+
+static void lfsr_race_decide(const frame_t *f, const occupancy_t *high, const occupancy_t *low,
+                             const stat_event_t *s, verdict_t *vh, verdict_t *vl)
+{
+  int       can_before = f->sop_cycle <= lfsr_until;
+  int       can_after  = f->sop_cycle + DECISION_WINDOW + 2 >= lfsr_from;
+  int       matched    = 0;
+  int       count      = lfsr_guess_len;
+  verdict_t kept_high  = *vh;
+  verdict_t kept_low   = *vl;
+  int       i;
+
+  if (lfsr_pending && can_after && lfsr_written_valid) {
+    lfsr_add_guess(0, lfsr_written);
+    if (can_before) lfsr_add_guess(1, lfsr_pending_value);
+    count = lfsr_guess_len;
+  }
+  if (lfsr_pending && !can_before) lfsr_pending = 0;
+  if (vh->path == 3 && (cfg.qcfg[f->qid] >> 9) & 1) lfsr_checked++;
+
+  if (lfsr_pending) {
+    verdict_t ph = lfsr_judge(f, high, lfsr_pending_value);
+    verdict_t pl = lfsr_judge(f, low, lfsr_pending_value);
+    if (outcome_fits(&ph, &pl, s)) {
+      kept_high = ph;
+      kept_low  = pl;
+      matched   = 1;
+    } else {
+      lfsr_pending = 0;
+    }
+    lfsr_pending_value = lfsr_next(lfsr_pending_value);
+  }
+  for (i = 0; i < count; i++) {
+    lfsr_guess_t *g    = &lfsr_guesses[i];
+    uint32_t      used;
+    verdict_t     gh;
+    verdict_t     gl;
+    if (!g->alive) continue;
+    used = lfsr_used(g);
+    gh   = lfsr_judge(f, high, used);
+    gl   = lfsr_judge(f, low, used);
+    if (!outcome_fits(&gh, &gl, s)) {
+      g->alive = 0;
+      continue;
+    }
+    if (!matched) {
+      kept_high = gh;
+      kept_low  = gl;
+      matched   = 1;
+    }
+    g->value = g->same_cycle && g->first == lfsr_decision ? lfsr_written : lfsr_next(used);
+  }
+  lfsr_decision++;
+
+  if (!matched) {
+    fail("admission of frame %llu (qid %d) at cycle %llu: no landing of the LFSR write gives the DUT's outcome",
+         (unsigned long long)f->seq, f->qid, (unsigned long long)f->sop_cycle);
+    lfsr_race_on = 0;
+    return;
+  }
+  *vh = kept_high;
+  *vl = kept_low;
+}
+
+static void lfsr_race_read(uint32_t seen, int compare)
+{
+  int found = 0;
+  int i;
+
+  if (lfsr_pending) {
+    if (lfsr_until != UINT64_MAX && lfsr_written_valid && lfsr_written == seen) {
+      found = 1;
+    } else {
+      lfsr_pending = 0;
+    }
+  }
+  for (i = 0; i < lfsr_guess_len; i++) {
+    if (!lfsr_guesses[i].alive) continue;
+    if (lfsr_guesses[i].value == seen) {
+      found = 1;
+    } else {
+      lfsr_guesses[i].alive = 0;
+    }
+  }
+  if (!found && compare) fail("APB read of LFSR: %08x, which no landing of the write gives", seen);
+  cfg.lfsr     = seen;
+  lfsr_race_on = 0;
+}
+
 // Returns 0 when the decision must wait for more DUT information
 static int decide_one(frame_t *f, const stat_event_t *s)
 {
@@ -1724,48 +2385,42 @@ static int decide_one(frame_t *f, const stat_event_t *s)
   int         unclear;
   int         i;
 
-  bound_occupancy(f, &high, &low);
-  vh = judge(f, &high);
-  vl = judge(f, &low);
-  unclear = vh.reason != vl.reason || vh.pool != vl.pool;
-
   accepted = s->accepted;
   reason   = accepted ? DROP_NONE : s->reason;
   pool     = POOL_NONE;
 
-  if (!unclear) {
-    int model_accept = vh.reason == DROP_NONE;
-    if (model_accept != accepted || (!accepted && reason != vh.reason)) {
-      fail("admission of frame %llu (qid %d, in_port %d, prio %d, color %d, %d cells) at cycle %llu: "
-           "expected %s, DUT %s %s (shared used %lld, queue count %d, pair %d/%d, express used %lld)",
-           (unsigned long long)f->seq, f->qid, f->in_port, f->prio, f->color, f->cells,
-           (unsigned long long)f->sop_cycle, reason_name(vh.reason), accepted ? "accepted" : "dropped",
-           reason_name(reason),
-           (long long)high.shared_used, high.queue_count, high.pair_shared, high.pair_headroom,
-           (long long)high.express_used);
-    }
-    if (accepted) pool = model_accept ? vh.pool : vl.pool;
+  if (race_pending(f)) {
+    int status = race_decide(f, accepted, reason, &pool, &vh, &vl);
+    if (status < 0) return 0;
   } else {
-    int dut_rank = rank_of(vh.path, accepted, reason, POOL_NONE);
-    int lo_rank  = vh.rank;
-    int hi_rank  = vl.rank;
-    if (accepted && vh.path == 2) {
-      // Shared or headroom both possible, so the DUT's enqueue names the pool
-      if (lo_rank <= 1 && hi_rank >= 2) {
-        if (hints_received <= regular_admitted) return 0;
-        pool = hint_pool[regular_admitted % HINT_SIZE];
-      } else {
-        pool = hi_rank >= 2 ? POOL_SHARED : POOL_HEADROOM;
+    bound_occupancy(f, &high, &low);
+    if (lfsr_race_on) lfsr_collapse();
+    vh = judge(f, &high);
+    vl = judge(f, &low);
+    if (race_covers(f)) race_judge(f, &high, &low, s, &vh, &vl);
+    if (lfsr_race_on) lfsr_race_decide(f, &high, &low, s, &vh, &vl);
+    unclear = vh.reason != vl.reason || vh.pool != vl.pool;
+    if (!unclear) {
+      int model_accept = vh.reason == DROP_NONE;
+      if (model_accept != accepted || (!accepted && reason != vh.reason)) {
+        fail("admission of frame %llu (qid %d, in_port %d, prio %d, color %d, %d cells) at cycle %llu: "
+             "expected %s, DUT %s %s (shared used %lld, queue count %d, pair %d/%d, express used %lld)",
+             (unsigned long long)f->seq, f->qid, f->in_port, f->prio, f->color, f->cells,
+             (unsigned long long)f->sop_cycle, reason_name(vh.reason), accepted ? "accepted" : "dropped",
+             reason_name(reason),
+             (long long)high.shared_used, high.queue_count, high.pair_shared, high.pair_headroom,
+             (long long)high.express_used);
       }
-      dut_rank = rank_of(2, 1, 0, pool);
-    } else if (accepted) {
-      pool = vh.path == 1 ? POOL_EXPRESS : POOL_SHARED;
-    }
-    ambiguous++;
-    if (dut_rank < lo_rank || dut_rank > hi_rank) {
-      fail("admission of frame %llu (qid %d) at cycle %llu: DUT %s outside the possible %s .. %s",
-           (unsigned long long)f->seq, f->qid, (unsigned long long)f->sop_cycle, reason_name(reason),
-           reason_name(vh.reason), reason_name(vl.reason));
+      if (accepted) pool = model_accept ? vh.pool : vl.pool;
+    } else {
+      int status = outcome_allowed(&vh, &vl, accepted, reason, &pool);
+      if (status < 0) return 0;
+      ambiguous++;
+      if (!status) {
+        fail("admission of frame %llu (qid %d) at cycle %llu: DUT %s outside the possible %s .. %s",
+             (unsigned long long)f->seq, f->qid, (unsigned long long)f->sop_cycle, reason_name(reason),
+             reason_name(vh.reason), reason_name(vl.reason));
+      }
     }
   }
 
@@ -2226,6 +2881,12 @@ static void clear_state(void)
   int q;
   int i;
 
+  race_len       = 0;
+  race_decisions = 0;
+  race_split     = 0;
+  race_old       = 0;
+  race_new       = 0;
+
   for (q = 0; q < ALL_QUEUES; q++) {
     frame_t *f = queues[q].head;
     while (f) {
@@ -2275,6 +2936,10 @@ static void clear_state(void)
   regular_admitted = 0;
   captured_high  = 0;
   snapshot_addr  = -1;
+  race_open      = 0;
+  express_race_decisions = 0;
+  lfsr_race_on   = 0;
+  lfsr_checked   = 0;
   xoff_clear();
 }
 
@@ -2414,6 +3079,10 @@ long long bqt_model_stat(int kind, int index)
     case BQT_STAT_XOFF_CHECKED:   return xoff_checked;
     case BQT_STAT_RANGE_READS:    return range_reads;
     case BQT_STAT_XOFF_ASSERTED:  return xoff_asserted;
+    case BQT_STAT_RACE_DECISIONS: return race_decisions;
+    case BQT_STAT_RACE_SPLIT:     return race_split;
+    case BQT_STAT_RACE_OLD:       return race_old;
+    case BQT_STAT_RACE_NEW:       return race_new;
     default:                      return 0;
   }
 }
