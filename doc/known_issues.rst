@@ -116,22 +116,27 @@ known failure still runs in ``make test``, which counts it apart.
    * - Layout unit by unit
      - ``make pnr`` lays out each unit alone at a small configuration (2
        ports, 4 sites, 8 services, 2 banks of 64 cells), because the top
-       synthesizes to about 240,000 cells even there. The shaper's banks do
-       not shrink with the configuration, so it is laid out whole at 74,328
-       cells, past the 40,000-cell limit. Each unit has 30% of the period
-       outside it at every boundary port, so paths between units are not
-       timed as joined. The layout configuration uses other macro types than
-       the full design and a descriptor depth of 2. Only the scheduler has
-       been laid out again after the latest RTL changes. The layout
-       constraints declare the clocks asynchronous without the crossing
-       bound of the synthesis constraints.
+       synthesizes to about 240,000 cells even there. Each unit has 30% of
+       the period outside it at every boundary port, so paths between units
+       are not timed as joined. The layout configuration uses other macro
+       types than the full design and a descriptor depth of 2. The scheduler
+       was laid out from its RTL before the latest re-pipelining of its port
+       readiness. The shaper's stage 2 registers now load every cycle to save
+       area, which adds data toggling at full size, and no power figure was
+       measured. Sameness of the full-size shaper before and after its bank
+       and lane change rests on the tests, because an equivalence check of
+       the two gave no answer within 1,800 s.
+
    * - Equivalence of routed units
-     - The routed allocator, cell buffer, registers and admission were proven
-       equal to their RTL, on the RTL before the latest changes. The
-       scheduler and dequeue checks ended without an answer within their
-       budget, and the queue manager and shaper were not checked. The
-       register check runs without its crossing rule, so the crossings are
-       not checked there.
+     - The routed allocator, cell buffer, queue manager, registers and
+       scheduler are proven equal to their RTL. For admission, dequeue and the
+       shaper the routed netlist is proven equal to its synthesized netlist
+       register by register, but the check of the synthesized netlist against
+       the RTL gave no answer within 3,600 s, so ``make pnr`` fails. The
+       register unit's clock-crossing rule is checked only between the
+       synthesized and routed netlists, because from the RTL the bridge's
+       held request registers find no partner.
+
    * - Full-size netlist simulation
      - The full-size synthesized netlist passes ``top_smoke_1`` in place of
        the RTL from unknown state (``make gate``), and ``top_resets_1``,

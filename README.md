@@ -139,16 +139,17 @@ long` runs the full-length tests, which `make test` runs in shortened form.
 | Proofs | every task passes | 7 of 7, allocator, link table, list order and head views (one and two services) unbounded, at four cells and four queues | `formal` |
 | Drawn one-line faults (deliberate test bugs in copies of the RTL) | each killed, proved equivalent or waived, at most two waived | 38 rows: 30 killed, 6 proved equivalent, 2 waived, none survived | `mutants` |
 | Routing of the eight units at the layout configuration | every net routed, no router DRC violation | none unrouted, no violation | `pnr` |
-| Setup and hold at 2.777 ns and the APB clock, WC and BC corners | 0 ps or more | setup +360 ps (shaper), hold +11 ps (admission) at worst | `pnr` |
-| Routed netlist equal to its RTL | proven | allocator, cell buffer, registers and admission proven; scheduler and dequeue without an answer; queue manager and shaper not run (known issue) | `pnr` |
+| Setup and hold at 2.777 ns and the APB clock, WC and BC corners | 0 ps or more | setup +258 ps (shaper, WC), hold +8 ps (cell buffer, BC) at worst | `pnr` |
+| Shaper cells at the layout configuration | under 40,000 | 36,613 | `pnr` |
+| Routed netlist equal to its RTL | proven for every unit | 5 of 8: allocator, cell buffer, queue manager, registers, scheduler; admission, dequeue and shaper undecided (known issue) | `pnr` |
 | Full-size synthesized netlist in the top-level testbench, from unknown state | passes one top-level test | `top_smoke_1` passes, 74 s, peak 1.6 GB | `gate` |
 | Full-size synthesized top leaves reset from unknown state | every control output known | known on every edge after the reset synchronizers, 8,306 core and 2,238 APB edges | `gate-reset` |
 | RTL lines and branches under Verilator | 90% each | 99.2% and 97.9% | `coverage` |
 | Cover points of the test plan | every point hit | 79 of 79 | `coverage` |
 
-The layout figures come from the RTL before the latest scheduler, admission,
-shaper and statistics changes, except the scheduler's, which was laid out
-again on them (setup +380 ps, hold +18 ps).
+The scheduler's layout figures come from its RTL before the latest
+re-pipelining of its port readiness. The other units were laid out from the
+current RTL.
 
 Cells, macros and worst slack per unit from the same `make synth` run, with
 ideal clocks and wires by fan-out. Synthesis trades spare time for area, so
