@@ -29,13 +29,16 @@ known failure still runs in ``make test``, which counts it apart.
        the same effect: a service shaped to 2 Gb/s with a 1,538-byte burst
        beside an unshaped sibling reached 1.44 Gb/s with quanta of 9,216
        bytes and 2.00 Gb/s with quanta of 256, and the test uses 256.
-   * - Allocator path under the 100 ps synthesis aim
-     - In ``make synth`` every unit meets 2.777 ns with ideal clocks and
-       wires, and every unit but the allocator has 133 ps or more. The
-       allocator has +93 ps on the path from the dequeue unit's read stage to
-       its bank-free flags. The layout estimate of the whole design meets the
-       clock with 29 ps to spare. The figures move by up to about 250 ps
-       between runs, because synthesis trades spare time for area.
+   * - Synthesis slack under the 100 ps aim
+     - The latest ``make synth`` gives the scheduler -54 ps, on 15 endpoint
+       bits from the read register of its site configuration RAM to the group
+       registers of the service pick, and admission +74 ps (ingress SOP to
+       the XOFF flops). Every other unit has 152 ps or more, and the layout
+       estimate of the whole design meets the clock with 20 ps to spare. The
+       run before the shaper's bank change, on the same scheduler RTL, gave
+       the scheduler +157 ps, admission +133 ps and the allocator +93 ps, the
+       best figures so far. Synthesis trades spare time for area, so the
+       figures move by up to about 250 ps when any unit changes.
    * - Service pick drives its requests combinationally
      - The 1,024-way select of stage V is split into groups of 32 whose queue
        vectors are registered, and the pick chooses among the groups. The

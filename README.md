@@ -133,9 +133,9 @@ long` runs the full-length tests, which `make test` runs in shortened form.
 | Lossless incast at 25, 10 and 1 Gb/s with a 4 us upstream response, lossy classes overflowing | no lossless drop | none, headroom high-water at most 304 of 442 cells | `test` (`top_lossless_1`) |
 | Sync frame wait beyond the frame in progress | at most 120 cycles | every sync frame inside the bound, least slack 115 cycles | `test` (`top_express_1`) |
 | Post-reset sweep | at most 8,400 cycles | `s_axis_tready` high after 8,196 cycles, STATUS.ready read set by 8,210 | `test` (`top_reset_sweep_1`) |
-| Whole design | | 541,914 cells, 731 macros, 0.62 mm2 | `synth` |
-| Setup at 2.777 ns, ideal wires, every unit | +100 ps or more | +93 ps (allocator) at worst, +133 ps or more elsewhere | `synth` |
-| Setup at 2.777 ns, layout estimate with clock tree | 0 ps or more | +29 ps | `synth` |
+| Whole design | | 528,771 cells, 731 macros, 0.62 mm2 | `synth` |
+| Setup at 2.777 ns, ideal wires, every unit | +100 ps or more | -54 ps (scheduler), +74 ps (admission), +152 ps or more elsewhere (known issue) | `synth` |
+| Setup at 2.777 ns, layout estimate with clock tree | 0 ps or more | +20 ps | `synth` |
 | Proofs | every task passes | 7 of 7, allocator, link table, list order and head views (one and two services) unbounded, at four cells and four queues | `formal` |
 | Drawn one-line faults (deliberate test bugs in copies of the RTL) | each killed, proved equivalent or waived, at most two waived | 38 rows: 30 killed, 6 proved equivalent, 2 waived, none survived | `mutants` |
 | Routing of the eight units at the layout configuration | every net routed, no router DRC violation | none unrouted, no violation | `pnr` |
@@ -157,17 +157,19 @@ these slacks move by up to about 250 ps from one run to the next.
 
 | Unit | Cells | Macros | Area (um2, with macros) | Worst slack (ps) |
 |---|---|---|---|---|
-| bqt_adm | 53,686 | 38 | 40,966 | +133 |
-| bqt_calloc | 5,120 | 24 | 7,393 | +93 |
-| bqt_cbuf | 19,337 | 128 | 355,067 | +1,711 |
-| bqt_qm | 41,621 | 124 | 89,782 | +804 |
-| bqt_sched | 181,449 | 44 | 35,235 | +157 |
-| bqt_shp | 127,564 | 222 | 36,843 | +145 |
-| bqt_deq | 94,834 | 7 | 15,680 | +455 |
-| bqt_regs | 17,931 | 144 | 42,488 | +628 |
+| bqt_adm | 54,028 | 38 | 40,970 | +74 |
+| bqt_calloc | 5,302 | 24 | 7,397 | +341 |
+| bqt_cbuf | 19,797 | 128 | 355,085 | +1,527 |
+| bqt_qm | 40,282 | 124 | 89,699 | +831 |
+| bqt_sched | 181,041 | 44 | 35,214 | -54 |
+| bqt_shp | 114,979 | 222 | 35,631 | +152 |
+| bqt_deq | 94,848 | 7 | 15,685 | +624 |
+| bqt_regs | 18,122 | 144 | 42,499 | +397 |
 
-A unit owns the paths that end in it. The allocator's worst path starts in
-the dequeue unit's read stage and ends at its bank-free flags.
+A unit owns the paths that end in it. The scheduler's worst path runs from
+the read register of its site configuration RAM to the group registers of
+the service pick. The run before the shaper's bank change, on the same
+scheduler RTL, gave the scheduler +157 ps and every unit +93 ps or more.
 
 ## Known issues
 
