@@ -116,6 +116,12 @@ known failure still runs in ``make test``, which counts it apart.
        equivalence scripts at a small configuration, because a proof cut at
        every register cannot follow the state those mutants change.
 
+   * - CI time above its 30-minute aim
+     - ``.ci/run`` on a clean clone passed in 53 minutes on 8 cores that
+       were also running a layout and an equivalence check. It has not been
+       timed on an idle machine. The Verilator build of the top-level
+       coverage testbench shares the job slots with the proofs, the mutants
+       and the tests, so the coverage runs start late.
    * - Layout unit by unit
      - ``make pnr`` lays out each unit alone at a small configuration (2
        ports, 4 sites, 8 services, 2 banks of 64 cells), because the top
