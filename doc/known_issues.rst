@@ -128,9 +128,7 @@ known failure still runs in ``make test``, which counts it apart.
        synthesizes to about 240,000 cells even there. Each unit has 30% of
        the period outside it at every boundary port, so paths between units
        are not timed as joined. The layout configuration uses other macro
-       types than the full design and a descriptor depth of 2. The scheduler
-       was laid out from its RTL before the latest re-pipelining of its port
-       readiness. The shaper's stage 2 registers now load every cycle to save
+       types than the full design and a descriptor depth of 2. The shaper's stage 2 registers now load every cycle to save
        area, which adds data toggling at full size, and no power figure was
        measured. Sameness of the full-size shaper before and after its bank
        and lane change rests on the tests, because an equivalence check of
@@ -138,7 +136,9 @@ known failure still runs in ``make test``, which counts it apart.
 
    * - Equivalence of routed units
      - The routed allocator, cell buffer, queue manager, registers and
-       scheduler are proven equal to their RTL. For admission, dequeue and the
+       scheduler are proven equal to their RTL, the scheduler on the layout
+       of its RTL before its latest re-pipelining. The check of its new
+       layout had not ended when this was written. For admission, dequeue and the
        shaper the routed netlist is proven equal to its synthesized netlist
        register by register, but the check of the synthesized netlist against
        the RTL gave no answer within 3,600 s, so ``make pnr`` fails. The

@@ -147,9 +147,11 @@ long` runs the full-length tests, which `make test` runs in shortened form.
 | RTL lines and branches under Verilator | 90% each | 99.2% and 97.9% | `coverage` |
 | Cover points of the test plan | every point hit | 79 of 79 | `coverage` |
 
-The scheduler's layout figures come from its RTL before the latest
-re-pipelining of its port readiness. The other units were laid out from the
-current RTL.
+Every unit was laid out from the current RTL. The scheduler was laid out
+again after its latest change (setup +679 ps WC and +937 ps BC, hold +48 ps WC
+and +21 ps BC, no unrouted net). Its equivalence check had not ended when
+these figures were written, so its proof in the table is of the layout of its
+previous RTL.
 
 Cells, macros and worst slack per unit from the same `make synth` run, with
 ideal clocks and wires by fan-out. Synthesis trades spare time for area, so
