@@ -135,16 +135,15 @@ known failure still runs in ``make test``, which counts it apart.
        the two gave no answer within 1,800 s.
 
    * - Equivalence of routed units
-     - The routed allocator, cell buffer, queue manager, registers and
-       scheduler are proven equal to their RTL, the scheduler on the layout
-       of its RTL before its latest re-pipelining. The check of its new
-       layout had not ended when this was written. For admission, dequeue and the
-       shaper the routed netlist is proven equal to its synthesized netlist
+     - The routed allocator, cell buffer, queue manager and registers are
+       proven equal to their RTL. For the scheduler, admission, dequeue and
+       the shaper the routed netlist is proven equal to its synthesized netlist
        register by register, but the check of the synthesized netlist against
        the RTL gave no answer within 3,600 s, so ``make pnr`` fails. The
        register unit's clock-crossing rule is checked only between the
        synthesized and routed netlists, because from the RTL the bridge's
-       held request registers find no partner.
+       held request registers find no partner. The layout of the
+       scheduler's previous RTL had been proven.
 
    * - Full-size netlist simulation
      - The full-size synthesized netlist passes ``top_smoke_1`` in place of

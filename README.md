@@ -141,7 +141,7 @@ long` runs the full-length tests, which `make test` runs in shortened form.
 | Routing of the eight units at the layout configuration | every net routed, no router DRC violation | none unrouted, no violation | `pnr` |
 | Setup and hold at 2.777 ns and the APB clock, WC and BC corners | 0 ps or more | setup +258 ps (shaper, WC), hold +8 ps (cell buffer, BC) at worst | `pnr` |
 | Shaper cells at the layout configuration | under 40,000 | 36,613 | `pnr` |
-| Routed netlist equal to its RTL | proven for every unit | 5 of 8: allocator, cell buffer, queue manager, registers, scheduler; admission, dequeue and shaper undecided (known issue) | `pnr` |
+| Routed netlist equal to its RTL | proven for every unit | 4 of 8: allocator, cell buffer, queue manager, registers; scheduler, admission, dequeue and shaper undecided (known issue) | `pnr` |
 | Full-size synthesized netlist in the top-level testbench, from unknown state | passes one top-level test | `top_smoke_1` passes, 74 s, peak 1.6 GB | `gate` |
 | Full-size synthesized top leaves reset from unknown state | every control output known | known on every edge after the reset synchronizers, 8,306 core and 2,238 APB edges | `gate-reset` |
 | RTL lines and branches under Verilator | 90% each | 99.2% and 97.9% | `coverage` |
@@ -149,9 +149,9 @@ long` runs the full-length tests, which `make test` runs in shortened form.
 
 Every unit was laid out from the current RTL. The scheduler was laid out
 again after its latest change (setup +679 ps WC and +937 ps BC, hold +48 ps WC
-and +21 ps BC, no unrouted net). Its equivalence check had not ended when
-these figures were written, so its proof in the table is of the layout of its
-previous RTL.
+and +21 ps BC, no unrouted net). Its routed netlist is proven equal to its
+synthesized netlist, but the check against the RTL gave no answer within
+3,600 s. The layout of its previous RTL had been proven.
 
 Cells, macros and worst slack per unit from the same `make synth` run, with
 ideal clocks and wires by fan-out. Synthesis trades spare time for area, so
