@@ -1768,9 +1768,14 @@ static int rank_of(int path, int accepted, int reason, int pool)
   }
 }
 
+static uint32_t lfsr_next(uint32_t value)
+{
+  return (value >> 1) ^ ((value & 1) ? 0x80200003u : 0u);
+}
+
 static void lfsr_step(void)
 {
-  cfg.lfsr = (cfg.lfsr >> 1) ^ ((cfg.lfsr & 1) ? 0x80200003u : 0u);
+  cfg.lfsr = lfsr_next(cfg.lfsr);
 }
 
 // Whether the DUT outcome is one that a pair of verdicts allows: 1 when it
@@ -2227,11 +2232,6 @@ void bqt_model_lfsr_race(int open)
 long long bqt_model_lfsr_race_checked(void)
 {
   return lfsr_checked;
-}
-
-static uint32_t lfsr_next(uint32_t value)
-{
-  return (value >> 1) ^ ((value & 1) ? 0x80200003u : 0u);
 }
 
 static void lfsr_add_guess(int same_cycle, uint32_t value)
