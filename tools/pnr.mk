@@ -10,6 +10,10 @@ PNR_CORES      ?= 4
 PNR_SYNTH_CORES ?= 3
 PNR_ROUTER     ?= $(shell command -v laypnr)
 
+# Files whose content decides a unit's layout, beside the unit's own sources
+PNR_LAYOUT_INPUTS = $(PNR_CONFIG) syn/pnr/constraint.sdc syn/pnr/signoff.tcl tools/pnr_synth.tcl
+PNR_EQUIV_INPUTS  = $(PNR_LAYOUT_INPUTS) tools/pnr_flow.mk
+
 # Both makes run in the project root and get absolute paths
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
     DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_DIR)) \
@@ -21,8 +25,31 @@ pnr:
 	@$(MAKE) --no-print-directory -k $(PNR_UNITS:%=$(PNR_DIR)/%.equiv) || true
 	$(PYTHON) syn/pnr/check_reports.py --work $(PNR_DIR) $(PNR_UNITS)
 
+# ============================================================================
+# Content keys
+# ============================================================================
+
+# A key is rewritten only when the content behind it changes, so a unit is
+# laid out again after an edit of its sources or settings and not after a
+# checkout that only touches files.
+$(PNR_DIR)/keys/%.layout: pnr-force
+	@$(PYTHON) syn/pnr/unit_key.py --list rtl/bqt_top.f --top bqt_$* --out $@ $(PNR_LAYOUT_INPUTS)
+
+$(PNR_DIR)/keys/%.equiv: pnr-force
+	@$(PYTHON) syn/pnr/unit_key.py --list rtl/bqt_top.f --top bqt_$* --out $@ $(PNR_EQUIV_INPUTS)
+
+.PHONY: pnr-force
+pnr-force:
+
+# Stamps and keys are kept, though make reaches them only through patterns
+.PRECIOUS: $(PNR_DIR)/%.synth $(PNR_DIR)/%.done $(PNR_DIR)/keys/%.layout $(PNR_DIR)/keys/%.equiv
+
+# ============================================================================
+# Steps of one unit
+# ============================================================================
+
 # Netlist of one unit, in build/pnr/netlist/bqt_<unit>
-$(PNR_DIR)/%.synth:
+$(PNR_DIR)/%.synth: $(PNR_DIR)/keys/%.layout
 	@mkdir -p $(PNR_DIR)
 	@echo "pnr: synthesis of bqt_$*"
 	@$(PNR_FLOW) -f tools/pnr_flow.mk BQT_UNIT=$* \
@@ -43,7 +70,7 @@ $(PNR_DIR)/%.done: $(PNR_DIR)/%.synth
 
 # Equivalence of the routed netlist with the RTL, in build/pnr/equiv/bqt_<unit>.
 # The exit code is kept for the report reader, which passes only 0.
-$(PNR_DIR)/%.equiv: $(PNR_DIR)/%.done
+$(PNR_DIR)/%.equiv: $(PNR_DIR)/%.done $(PNR_DIR)/keys/%.equiv
 	@echo "pnr: equivalence of bqt_$*"
 	@$(PNR_FLOW) -f tools/pnr_flow.mk BQT_UNIT=$* bqt-equiv > $(PNR_DIR)/bqt_$*.equiv.log 2>&1 \
 	    || { cat $(PNR_DIR)/equiv/bqt_$*/verdict.txt; exit 1; }
