@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # ============================================================================
 # test_unit_key.py
-# Checks which edits move a unit's layout key
+# Checks which changes move a unit's layout key
 # ============================================================================
 
 import os
@@ -13,108 +13,71 @@ from pathlib import Path
 
 KEYER = Path(__file__).resolve().parent / "unit_key.py"
 
-SOURCES = {
-    "common/pkg.sv": "package demo_pkg;\n  localparam int Width = 8;\nendpackage\n",
-    "common/ram.sv": "module demo_ram;\nendmodule\n",
-    "alpha/alpha_core.sv": "module alpha_core;\n  demo_ram u_ram ();\nendmodule\n",
-    "alpha/alpha.sv": (
-        "module alpha import demo_pkg::*; ();\n"
-        "  // beta is named here in a comment only\n"
-        "  alpha_core u_core ();\n"
-        "endmodule\n"
-    ),
-    "beta/beta.sv": "module beta;\n  `include \"beta_fields.svh\"\nendmodule\n",
-    "beta/beta_fields.svh": "localparam int Fields = 3;\n",
+INPUTS = {
+    "design.v": "module unit(input a, output y);\n  assign y = ~a;\nendmodule\n",
+    "config.mk": "CORE_UTILIZATION = 40\n",
+    "constraint.sdc": "create_clock -period 2777 [get_ports clk]\n",
 }
-
-LIST = "\n".join(
-    ["// sources", "common/pkg.sv", "common/ram.sv", "alpha/alpha_core.sv", "alpha/alpha.sv", "beta/beta.sv"]
-) + "\n"
 
 
 class UnitKeyTest(unittest.TestCase):
     def setUp(self):
         self.folder = tempfile.TemporaryDirectory()
         self.root = Path(self.folder.name)
-        for name, text in SOURCES.items():
-            path = self.root / "rtl" / name
-            path.parent.mkdir(parents=True, exist_ok=True)
-            path.write_text(text)
-        (self.root / "rtl" / "top.f").write_text(LIST)
-        (self.root / "config.mk").write_text("CORE_UTILIZATION = 40\n")
+        for name, text in INPUTS.items():
+            (self.root / name).write_text(text)
+        self.out = self.root / "keys" / "unit.layout"
 
     def tearDown(self):
         self.folder.cleanup()
 
-    def key(self, top):
-        out = self.root / "keys" / f"{top}.key"
-        result = subprocess.run(
-            [sys.executable, str(KEYER), "--list", "rtl/top.f", "--top", top,
-             "--out", str(out), "config.mk"],
+    def run_keyer(self, *inputs):
+        return subprocess.run(
+            [sys.executable, str(KEYER), "--out", str(self.out), *inputs],
             cwd=self.root, capture_output=True, text=True,
         )
+
+    def key(self):
+        result = self.run_keyer(*INPUTS)
         self.assertEqual(result.returncode, 0, result.stderr)
-        return out
+        return self.out.read_text().splitlines()[0]
 
-    def edit(self, name, text):
-        path = self.root / name
-        path.write_text(path.read_text() + text)
-
-    def test_lists_only_the_sources_in_use(self):
-        labels = [line.split(None, 1)[1] for line in self.key("alpha").read_text().splitlines()[1:]]
-        self.assertEqual(
-            labels,
-            ["top alpha", "rtl/common/pkg.sv", "rtl/common/ram.sv", "rtl/alpha/alpha_core.sv", "rtl/alpha/alpha.sv",
-             "config.mk"],
-        )
-
-    def test_follows_includes(self):
-        labels = [line.split(None, 1)[1] for line in self.key("beta").read_text().splitlines()[1:]]
-        self.assertIn("rtl/beta/beta_fields.svh", labels)
+    def test_lists_every_input(self):
+        self.key()
+        names = [line.split(None, 1)[1] for line in self.out.read_text().splitlines()[1:]]
+        self.assertEqual(names, list(INPUTS))
 
     def test_same_content_keeps_the_file(self):
-        out = self.key("alpha")
-        os.utime(out, (1, 1))
-        self.edit("rtl/beta/beta.sv", "// other unit\n")
-        self.key("alpha")
-        self.assertEqual(out.stat().st_mtime, 1)
+        self.key()
+        os.utime(self.out, (1, 1))
+        for name in INPUTS:
+            os.utime(self.root / name)
+        self.key()
+        self.assertEqual(self.out.stat().st_mtime, 1)
 
-    def test_touch_without_edit_keeps_the_file(self):
-        out = self.key("alpha")
-        os.utime(out, (1, 1))
-        os.utime(self.root / "rtl" / "common" / "ram.sv")
-        self.key("alpha")
-        self.assertEqual(out.stat().st_mtime, 1)
-
-    def test_edits_that_move_the_key(self):
-        for name in ("rtl/common/ram.sv", "rtl/common/pkg.sv", "rtl/alpha/alpha.sv", "config.mk"):
+    def test_each_edit_moves_the_key(self):
+        for name in INPUTS:
             with self.subTest(name=name):
-                before = self.key("alpha").read_text()
-                self.edit(name, "\n// edited\n")
-                after = self.key("alpha").read_text()
-                self.assertNotEqual(before.splitlines()[0], after.splitlines()[0])
+                before = self.key()
+                os.utime(self.out, (1, 1))
+                path = self.root / name
+                path.write_text(path.read_text() + "\n")
+                self.assertNotEqual(self.key(), before)
+                self.assertNotEqual(self.out.stat().st_mtime, 1)
 
-    def test_include_edit_moves_the_key(self):
-        before = self.key("beta").read_text()
-        self.edit("rtl/beta/beta_fields.svh", "localparam int More = 1;\n")
-        self.assertNotEqual(before.splitlines()[0], self.key("beta").read_text().splitlines()[0])
+    def test_renamed_input_moves_the_key(self):
+        before = self.key()
+        (self.root / "config.mk").rename(self.root / "other.mk")
+        result = self.run_keyer("design.v", "other.mk", "constraint.sdc")
+        self.assertEqual(result.returncode, 0, result.stderr)
+        self.assertNotEqual(self.out.read_text().splitlines()[0], before)
 
-    def test_missing_top_fails(self):
-        result = subprocess.run(
-            [sys.executable, str(KEYER), "--list", "rtl/top.f", "--top", "gamma",
-             "--out", "keys/gamma.key"],
-            cwd=self.root, capture_output=True, text=True,
-        )
+    def test_missing_input_fails_and_keeps_the_key(self):
+        before = self.key()
+        result = self.run_keyer("design.v", "absent.mk")
         self.assertNotEqual(result.returncode, 0)
-        self.assertFalse((self.root / "keys" / "gamma.key").exists())
-
-    def test_missing_settings_file_fails(self):
-        result = subprocess.run(
-            [sys.executable, str(KEYER), "--list", "rtl/top.f", "--top", "alpha",
-             "--out", "keys/alpha.key", "absent.mk"],
-            cwd=self.root, capture_output=True, text=True,
-        )
-        self.assertNotEqual(result.returncode, 0)
+        self.assertIn("absent.mk", result.stderr)
+        self.assertEqual(self.out.read_text().splitlines()[0], before)
 
 
 if __name__ == "__main__":
