@@ -10,7 +10,7 @@ PNR_CORES      ?= 4
 PNR_SYNTH_CORES ?= 3
 PNR_ROUTER     ?= $(shell command -v laypnr)
 
-# Files whose content decides a unit's layout, beside the unit's own sources
+# Files whose content decides a unit's layout, beside the unit's flat reference
 PNR_LAYOUT_INPUTS = $(PNR_CONFIG) syn/pnr/constraint.sdc syn/pnr/signoff.tcl tools/pnr_synth.tcl
 PNR_EQUIV_INPUTS  = $(PNR_LAYOUT_INPUTS) tools/pnr_flow.mk
 
@@ -29,14 +29,16 @@ pnr:
 # Content keys
 # ============================================================================
 
-# A key is rewritten only when the content behind it changes, so a unit is
-# laid out again after an edit of its sources or settings and not after a
-# checkout that only touches files.
+# A unit is keyed by its flat reference, so an edit of a shared package that
+# the unit does not use leaves its layout alone. The key is rewritten only
+# when its content changes, and a checkout that only touches files redoes
+# nothing.
 $(PNR_DIR)/keys/%.layout: pnr-force
-	@$(PYTHON) syn/pnr/unit_key.py --list rtl/bqt_top.f --top bqt_$* --out $@ $(PNR_LAYOUT_INPUTS)
+	@$(PNR_FLOW) -f tools/pnr_flow.mk BQT_UNIT=$* BQT_DESIGN=$(abspath $(PNR_DIR)/keys/bqt_$*.v) bqt-design
+	@$(PYTHON) syn/pnr/unit_key.py --out $@ $(PNR_DIR)/keys/bqt_$*.v $(PNR_DIR)/keys/bqt_$*.v.boxes $(PNR_LAYOUT_INPUTS)
 
-$(PNR_DIR)/keys/%.equiv: pnr-force
-	@$(PYTHON) syn/pnr/unit_key.py --list rtl/bqt_top.f --top bqt_$* --out $@ $(PNR_EQUIV_INPUTS)
+$(PNR_DIR)/keys/%.equiv: $(PNR_DIR)/keys/%.layout pnr-force
+	@$(PYTHON) syn/pnr/unit_key.py --out $@ $< $(PNR_EQUIV_INPUTS)
 
 .PHONY: pnr-force
 pnr-force:

@@ -20,6 +20,13 @@ bqt-netlist:
 	    -stages $(abspath $(BQT_NETLIST_DIR))/stages \
 	    > $(BQT_NETLIST_DIR)/synth.log 2>&1
 
+# Flat reference of the unit, whose content keys the layout
+.PHONY: bqt-design
+bqt-design:
+	@mkdir -p $(dir $(BQT_DESIGN))
+	@gatesyn ref --top $(DESIGN_NAME) -G "$(BQT_PARAMETER)" $(foreach lib,$(ADDITIONAL_LIBS),--lib $(lib)) \
+	    -o $(BQT_DESIGN) $(VERILOG_FILES) > $(BQT_DESIGN).log 2>&1 || { cat $(BQT_DESIGN).log; exit 1; }
+
 # Corner timing and wiring of the finished layout, read by laypnr
 .PHONY: bqt-signoff
 bqt-signoff:
