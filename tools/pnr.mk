@@ -35,7 +35,8 @@ pnr:
 # nothing.
 $(PNR_DIR)/keys/%.layout: pnr-force
 	@$(PNR_FLOW) -f tools/pnr_flow.mk BQT_UNIT=$* BQT_DESIGN=$(abspath $(PNR_DIR)/keys/bqt_$*.v) bqt-design
-	@$(PYTHON) syn/pnr/unit_key.py --out $@ $(PNR_DIR)/keys/bqt_$*.v $(PNR_DIR)/keys/bqt_$*.v.boxes $(PNR_LAYOUT_INPUTS)
+	@$(PYTHON) syn/pnr/unit_key.py --out $@ $(PNR_DIR)/keys/bqt_$*.v $(PNR_DIR)/keys/bqt_$*.v.boxes \
+	    $(PNR_LAYOUT_INPUTS) $(wildcard tools/pnr_synth_$*.tcl)
 
 $(PNR_DIR)/keys/%.equiv: $(PNR_DIR)/keys/%.layout pnr-force
 	@$(PYTHON) syn/pnr/unit_key.py --out $@ $< $(PNR_EQUIV_INPUTS)

@@ -8,13 +8,16 @@
 
 BQT_NETLIST_DIR ?= $(WORK_HOME)/netlist/$(DESIGN_NICKNAME)
 
+# A unit's own settings file, where it has one, reads the common one first
+BQT_SYNTH_TCL = $(firstword $(wildcard $(BQT_TOOLS)/pnr_synth_$(BQT_UNIT).tcl) $(BQT_TOOLS)/pnr_synth.tcl)
+
 .PHONY: bqt-netlist
 bqt-netlist:
 	@rm -rf $(BQT_NETLIST_DIR)
 	@mkdir -p $(BQT_NETLIST_DIR)/results $(BQT_NETLIST_DIR)/reports $(BQT_NETLIST_DIR)/stages
 	RESULTS_DIR=$(abspath $(BQT_NETLIST_DIR)/results) \
 	REPORTS_DIR=$(abspath $(BQT_NETLIST_DIR)/reports) \
-	SYNTH_GATESYN_TCL=$(BQT_TOOLS)/pnr_synth.tcl \
+	SYNTH_GATESYN_TCL=$(BQT_SYNTH_TCL) \
 	NUM_CORES=$(BQT_SYNTH_CORES) \
 	gatesyn --orfs -o $(abspath $(BQT_NETLIST_DIR))/$(DESIGN_NAME).v \
 	    -stages $(abspath $(BQT_NETLIST_DIR))/stages \
@@ -48,8 +51,22 @@ bqt-signoff:
 # register unit, holds in the first step. In the second it finds no partner
 # of its own for registers of the bridge's held request (held_q) and gives
 # no answer, also with the registers paired, so it is off there.
-BQT_EQUIV_DIR    ?= $(WORK_HOME)/equiv/$(DESIGN_NICKNAME)
-BQT_EQUIV_BUDGET ?= 3600
+BQT_EQUIV_DIR     ?= $(WORK_HOME)/equiv/$(DESIGN_NICKNAME)
+BQT_EQUIV_BUDGET  ?= 3600
+BQT_EQUIV_THREADS ?= 2
+
+# Keys of the second step for some units. Where the RTL reads past the end of
+# an array (SV-276 in the reference log) the value is x, and the netlist may
+# give any value there, so golden_x is dont_care, which the claim names. The
+# scheduler, admission and shaper units read so at the layout configuration.
+# Under unset_registers coupled, registers without a reset (flop RAM rows and
+# read data) that pair power up alike in both designs. The dequeue unit needs
+# it, with its own synthesis settings that keep every such register.
+BQT_EQUIV_DONT_CARE ?= sched adm shp
+BQT_EQUIV_COUPLED   ?= deq
+BQT_GOLDEN_X         = $(if $(filter $(BQT_UNIT),$(BQT_EQUIV_DONT_CARE)),dont_care,free)
+BQT_UNSET            = $(if $(filter $(BQT_UNIT),$(BQT_EQUIV_COUPLED)),coupled)
+
 BQT_PARAMETER     = $(word 1,$(VERILOG_TOP_PARAMS))=$(word 2,$(VERILOG_TOP_PARAMS))
 BQT_FINAL         = $(RESULTS_DIR)/6_final.v
 BQT_SYNTH_NET     = $(BQT_NETLIST_DIR)/$(DESIGN_NAME).v
@@ -65,6 +82,7 @@ BQT_JOB_COMMON = \
     echo "liberty_files: [$(BQT_LIBERTY) ]" | sed 's/, \]/]/'; \
     echo "clock: [$(BQT_CLOCKS)]"; \
     echo "budget_wall_s: $(BQT_EQUIV_BUDGET)"; \
+    echo "threads: $(BQT_EQUIV_THREADS)"; \
     echo "report_json: 'report.json'"; \
     echo "log_file: 'eqcheck.log'"
 
@@ -96,7 +114,8 @@ bqt-equiv:
 	   $(if $(BQT_HAS_PCLK),echo "control_rule: off";) \
 	   echo "reset: {rst_n: 0$(if $(BQT_HAS_PCLK),$(BQT_COMMA) presetn: 0)}"; \
 	   echo "reset_cycles: 4"; \
-	   echo "golden_x: free"; \
+	   echo "golden_x: $(BQT_GOLDEN_X)"; \
+	   $(if $(BQT_UNSET),echo "unset_registers: $(BQT_UNSET)";) \
 	   echo "coarse_cells: true"; \
 	   echo "hints: ['$(abspath $(BQT_NETLIST_DIR))/stages']"; \
 	   $(BQT_JOB_COMMON); \
