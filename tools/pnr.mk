@@ -14,8 +14,10 @@ PNR_ROUTER     ?= $(shell command -v laypnr)
 PNR_LAYOUT_INPUTS = $(PNR_CONFIG) syn/pnr/constraint.sdc syn/pnr/signoff.tcl tools/pnr_synth.tcl
 PNR_EQUIV_INPUTS  = $(PNR_LAYOUT_INPUTS) tools/pnr_flow.mk
 
-# Both makes run in the project root and get absolute paths
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# Both makes run in the project root and get absolute paths. The flow's own
+# make runs one step at a time, because under a parallel make it asks for
+# files that a step writes before that step has run (2_1_floorplan.sdc).
+PNR_FLOW = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
     DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_DIR)) \
     OPENROAD_EXE=$(PNR_ROUTER) NUM_CORES=$(PNR_CORES)
 
@@ -38,8 +40,11 @@ $(PNR_DIR)/keys/%.layout: pnr-force
 	@$(PYTHON) syn/pnr/unit_key.py --out $@ $(PNR_DIR)/keys/bqt_$*.v $(PNR_DIR)/keys/bqt_$*.v.boxes \
 	    $(PNR_LAYOUT_INPUTS) $(wildcard tools/pnr_synth_$*.tcl)
 
-$(PNR_DIR)/keys/%.equiv: $(PNR_DIR)/keys/%.layout pnr-force
-	@$(PYTHON) syn/pnr/unit_key.py --out $@ $< $(PNR_EQUIV_INPUTS)
+# The equivalence key holds the settings alone, because the step follows the
+# layout stamp. A key that depends on another forced key makes GNU make redo
+# every stamp behind it even when no content changed.
+$(PNR_DIR)/keys/%.equiv: pnr-force
+	@$(PYTHON) syn/pnr/unit_key.py --out $@ $(PNR_EQUIV_INPUTS)
 
 .PHONY: pnr-force
 pnr-force:
