@@ -28,130 +28,193 @@ writes and reads at most one cell per cycle.
 2. Ports
 ========
 
-The ports are listed in the following table. All core-domain inputs are
-sampled on the rising edge of ``clk``.
+The ports are listed in the following table. Inputs are sampled on the rising
+edge of the clock given with them and are ignored while the named reset is
+asserted. An output holds the value given with its reset while that reset is
+asserted.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 8 10 60
+   :widths: 22 6 8 9 12 43
 
    * - Port
      - Dir
      - Width
+     - Clock
+     - Reset
      - Description
    * - ``clk``
      - in
      - 1
+     - none
+     - none
      - Core clock
    * - ``rst_n``
      - in
      - 1
-     - Core reset, active low, asynchronous assertion
+     - async
+     - none
+     - Core reset, active low. Asserted asynchronously and released inside the
+       block through a two-stage synchronizer on ``clk``
    * - ``s_axis_tvalid``
      - in
      - 1
+     - ``clk``
+     - ``rst_n``
      - Ingress beat valid
    * - ``s_axis_tready``
      - out
      - 1
-     - Ingress beat accepted when high with ``s_axis_tvalid``
+     - ``clk``
+     - ``rst_n``, 0
+     - Ingress beat accepted when high with ``s_axis_tvalid``. Low until the
+       post-reset sweep ends (section 9)
    * - ``s_axis_tdata``
      - in
      - 512
+     - ``clk``
+     - ``rst_n``
      - Ingress data, byte 0 in bits 7:0
    * - ``s_axis_tkeep``
      - in
      - 64
+     - ``clk``
+     - ``rst_n``
      - Ingress byte enables
    * - ``s_axis_tlast``
      - in
      - 1
+     - ``clk``
+     - ``rst_n``
      - Last beat of a frame
    * - ``s_axis_tuser``
      - in
      - 103
+     - ``clk``
+     - ``rst_n``
      - Frame attributes, sampled on the first beat (section 3.1)
    * - ``m_axis_tvalid``
      - out
      - 1
+     - ``clk``
+     - ``rst_n``, 0
      - Egress beat valid
    * - ``m_axis_tready``
      - in
      - 1
+     - ``clk``
+     - ``rst_n``
      - Egress beat accepted
    * - ``m_axis_tdata``
      - out
      - 512
+     - ``clk``
+     - not reset
      - Egress data
    * - ``m_axis_tkeep``
      - out
      - 64
+     - ``clk``
+     - ``rst_n``, 0
      - Egress byte enables
    * - ``m_axis_tlast``
      - out
      - 1
+     - ``clk``
+     - ``rst_n``, 0
      - Last beat of a frame
    * - ``m_axis_tdest``
      - out
      - 4
+     - ``clk``
+     - ``rst_n``, 0
      - Egress port
    * - ``m_axis_tuser``
      - out
      - 82
-     - {timestamp 80, express 1, error 1}
+     - ``clk``
+     - ``rst_n``, 0
+     - {timestamp 80, express 1, error 1} (section 5.1)
    * - ``credit_return``
      - in
      - 16
+     - ``clk``
+     - ``rst_n``
      - A one-cycle pulse on bit p returns one beat of space in port p's MAC
        transmit FIFO
    * - ``pfc_pause``
      - in
      - 16 x 8
+     - ``clk``
+     - ``rst_n``
      - Level. Bit c of port p (index 8p + c) pauses egress priority c of port p
    * - ``pfc_xoff``
      - out
      - 16 x 8
+     - ``clk``
+     - ``rst_n``, 0
      - Level. Bit c of ingress port i (index 8i + c) asks the upstream peer on
        port i to stop priority c
    * - ``pclk``
      - in
      - 1
+     - none
+     - none
      - APB clock
    * - ``presetn``
      - in
      - 1
-     - APB reset, active low, asynchronous assertion
+     - async
+     - none
+     - APB reset, active low. Asserted asynchronously and released inside the
+       block through a two-stage synchronizer on ``pclk``
    * - ``psel``, ``penable``, ``pwrite``
      - in
      - 1 each
+     - ``pclk``
+     - ``presetn``
      - APB4 control
    * - ``paddr``
      - in
      - 20
+     - ``pclk``
+     - ``presetn``
      - APB byte address
    * - ``pwdata``
      - in
      - 32
+     - ``pclk``
+     - ``presetn``
      - APB write data
    * - ``pstrb``
      - in
      - 4
+     - ``pclk``
+     - ``presetn``
      - Ignored. Every write writes the whole register
    * - ``pprot``
      - in
      - 3
+     - ``pclk``
+     - ``presetn``
      - Ignored
    * - ``pready``
      - out
      - 1
+     - ``pclk``
+     - ``presetn``, 0
      - APB transfer complete
    * - ``prdata``
      - out
      - 32
+     - ``pclk``
+     - ``presetn``, 0
      - APB read data
    * - ``pslverr``
      - out
      - 1
+     - ``pclk``
+     - ``presetn``, 0
      - APB error, valid with ``pready``
 
 3. Ingress
@@ -220,12 +283,10 @@ with no bytes. A frame exactly at the limit is not in error.
 ----------------
 
 ``s_axis_tready`` is low until the core has finished its post-reset sweep
-(section 9). It can also
-fall when the skid buffer is full, when eight frames are between
-their SOP and their decision or write, when no cell can be written in that
-cycle, and to pace frames of one beat to one per slot. At
-100 Gb/s of 64-byte frames (148.8 Mpps) ``s_axis_tready`` does not hold back
-traffic.
+(section 9). It can also fall when the skid buffer is full, when eight frames
+are between their SOP and their decision or write, when no cell can be written
+in that cycle, and to pace frames of one beat to one per slot. At 100 Gb/s of
+64-byte frames (148.8 Mpps) ``s_axis_tready`` does not hold back traffic.
 
 4. Admission
 ============
@@ -1193,7 +1254,8 @@ rather than repeated.
    * - Enqueue and pop of one queue in adjacent slots
      - The result of their issue order. A pop never returns a frame twice and
        an enqueued frame is never lost
-   * - Release and admission decision on one pool or queue count
+   * - Release and admission decision on one pool, pair count, E[p] or queue
+       count
      - Each is applied once. A decision may or may not see a release made in
        the window of section 4.1
    * - Release and beat or last-beat charge of one pool, pair count or queue
@@ -1202,6 +1264,10 @@ rather than repeated.
    * - Two express decisions for the last free entry of one port
      - Decisions are made one at a time, so the first reserves the entry and
        the second is dropped with reason 7
+   * - Express entry reserved by a decision and freed by an express frame
+       start of the same port in one cycle
+     - Both are applied. A decision may or may not see an entry freed in its
+       own slot
    * - Cell write and cell read of one buffer bank in one cycle
      - Never happens. The write goes to a bank that is not being read. When
        every free cell is in the bank being read, no cell is written in that
@@ -1220,8 +1286,9 @@ rather than repeated.
        then clamped to the new burst
    * - OVERHEAD write and a charge of its port
      - The charge uses the old or the new value
-   * - Hardware update and APB read of one statistic, pool or pair count,
-       credit count or bucket level
+   * - Hardware update and APB read of one read-only register (statistic,
+       counter, pool, pair, free-cell or credit count, bucket level) or of
+       HEADROOM_HWM
      - The read returns the value before or after the update. A statistic
        read low word first is consistent (section 8.8)
    * - LFSR write and the step of a decision
@@ -1238,10 +1305,13 @@ rather than repeated.
      - The write takes effect in one core cycle between the start of its
        APB access (``psel`` asserted) and its completion (``pready``).
        Decisions before that cycle use the old value and later ones the new
-       value, so only frames whose SOP beat is accepted from 8 ``clk`` cycles before
-       the access starts until it completes can see either. The lossless
-       classes must not be changed while lossless frames are buffered
-       (section 4.6)
+       value, so only frames whose SOP beat is accepted from 8 ``clk``
+       cycles before the access starts until it completes can see either.
+       LOSSLESS is further restricted by section 4.6
+   * - XOFF_THRESH or XON_THRESH write and the state of its pair
+     - The state is tested against the new value from the cycle in which
+       the write takes effect, so the write alone can assert or release
+       XOFF. ``pfc_xoff`` follows within the latency of section 4.5
    * - PORT_MAX_LEN or EXPRESS_MAX_LEN write and a frame being received
      - The frame keeps the limit taken at its SOP beat. The express tests of
        its decision use the values of section 4.7
@@ -1264,6 +1334,10 @@ rather than repeated.
        5.3)
    * - ``credit_return`` and a beat read on one port in one cycle
      - Both are applied
+   * - PORT_CTRL write that clears enable, and a frame start on its port
+     - A frame whose first cell read is granted before the access completes
+       may start, and then finishes (section 5.2). No frame starts after
+       the access completes
    * - PORT_CTRL write that sets enable, and traffic
      - The credit count is loaded with the limit in the cycle of the write.
        A return in that cycle or before it is ignored
