@@ -744,7 +744,7 @@ The global window is at 0x0_0000, as listed in the following table.
    * - 0x0000
      - ID
      - RO
-     - 0x4251_5401
+     - 0x4251_5410
      - Block identifier and revision
    * - 0x0004
      - STATUS
@@ -800,11 +800,11 @@ release.
      - Block identifier, the ASCII characters ``BQT``
    * - 7:4
      - major
-     - 0
+     - 1
      - Major revision
    * - 3:0
      - minor
-     - 1
+     - 0
      - Minor revision
 
 8.3 Admission window
