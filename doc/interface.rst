@@ -440,8 +440,8 @@ The lossless classes must not be changed while lossless frames are buffered.
 Every egress port may hold at most its own share of the express pool, so that
 express frames held by a disabled port never block sync traffic of the other
 ports. The quantities of the express tests of step 3 are given in the
-following table. Divisions round down, and EXPRESS_MAX_LEN above 9,216 acts as
-9,216.
+following table. Divisions round down, and EXPRESS_MAX_LEN is taken after the
+clamp of section 3.3.
 
 .. list-table::
    :header-rows: 1
@@ -1112,7 +1112,7 @@ for n from 272 to 1,295.
      - XCAP_RATE[p]
      - RW
      - 0xFFFF_FFFF
-     - Express cap of port p
+     - Bytes per cycle x 2^26, express cap of port p
    * - 0x6004 + 16p
      - XCAP_BURST[p]
      - RW
@@ -1139,7 +1139,8 @@ for n from 272 to 1,295.
      - burst
      - Whole bytes, signed
 
-Buckets start full after reset.
+Buckets start full after reset. A level reads as a signed 22-bit count of
+whole bytes, extended to 32 bits.
 
 8.7 Dequeue window
 ------------------
@@ -1163,12 +1164,12 @@ The dequeue window is at 0x5_0000, as listed in the following table.
      - CREDITS[p]
      - RO
      - 0
-     - Current credit count
+     - Current credit count (bits 7:0)
    * - 0x0080
      - CREDIT_ERR
      - RW1C
      - 0
-     - Bit p set by a credit return beyond port p's limit
+     - Bit p (bits 15:0) set by a credit return beyond port p's limit
 
 8.8 Per-queue statistics
 ------------------------
