@@ -6,10 +6,63 @@ Bequia-TM Microarchitecture
 ===================
 
 The core runs packet-level work in slots of two cycles and cell-level work
-every cycle. The eight units exchange the structs of ``bqt_pkg``. Every struct
-that carries a ``valid`` field is a one-cycle event unless a ready signal is
-named below. The cycle numbers in this document count from the cycle in which
-the producing flop presents the event (cycle *t*).
+every cycle. The eight units of ``bqt_top`` are listed in the following table
+with the modules they contain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 34 40
+
+   * - Unit
+     - Instance
+     - Modules
+     - Function
+   * - ``bqt_adm``
+     - ``u_adm``
+     - ``bqt_adm_ingress``, ``bqt_adm_decide`` (with ``bqt_adm_tables`` and
+       ``bqt_adm_wred``), ``bqt_adm_pools``, ``bqt_adm_csr``
+     - Ingress skid buffer, length cut, cell writes and links, admission
+       decision, pool and pair counts, XOFF, enqueue
+   * - ``bqt_calloc``
+     - ``u_calloc``
+     - ``bqt_calloc``
+     - Per-bank free lists and the choice of the write bank
+   * - ``bqt_cbuf``
+     - ``u_cbuf``
+     - ``bqt_cbuf``
+     - Cell buffer banks with registered write and read crossbars
+   * - ``bqt_qm``
+     - ``u_qm``
+     - ``bqt_qm``, ``bqt_qm_head``, ``bqt_qm_links``
+     - Queue state, packet lists, next-cell links and per-service head
+       lengths
+   * - ``bqt_sched``
+     - ``u_sched``
+     - ``bqt_sched_tables``, ``bqt_sched_elig``, ``bqt_sched_port``,
+       ``bqt_sched_site``, ``bqt_sched_service``, ``bqt_sched_queue``,
+       ``bqt_sched_commit``, ``bqt_sched_pick``
+     - Four-level decision pipeline (section 3)
+   * - ``bqt_shp``
+     - ``u_shp``
+     - ``bqt_shp_port``, ``bqt_shp_bank``
+     - Port and express cap buckets in flops, site and service buckets in
+       RAM banks
+   * - ``bqt_deq``
+     - ``u_deq``
+     - ``bqt_deq_queues``, ``bqt_deq_read``, ``bqt_deq_egress``,
+       ``bqt_deq_csr``
+     - Descriptor and express FIFOs, read grant and frame start, egress
+       FIFO and output register, credits and port enables
+   * - ``bqt_regs``
+     - ``u_regs``
+     - ``bqt_regs_apb``, ``bqt_regs_bridge``, ``bqt_regs_stats``,
+       ``bqt_regs_qcount``
+     - APB slave, clock-domain bridge, window decode, statistics
+
+The units exchange the structs of ``bqt_pkg``. Every struct that carries a
+``valid`` field is a one-cycle event unless a ready signal is named below. The
+cycle numbers in this document count from the cycle in which the producing
+flop presents the event (cycle *t*).
 
 1.1 Cell path
 -------------
@@ -147,8 +200,10 @@ bqt_regs moves one access at a time from the APB domain to the core and
 presents it to the owning unit as ``csr_req``. The request is held until the
 unit raises ``csr_rsp.done`` for one cycle, no earlier than the cycle after the
 request first appears. Each unit answers within 64 cycles under any traffic.
-Flop registers answer in the next cycle. Tables in RAM wait for a spare access
-slot of the unit.
+Flop registers answer in the next cycle, and in the second cycle in bqt_adm,
+which registers its decode. Tables in RAM wait for a spare access slot of the
+unit. Windows 6, 7 and 12 to 15 are answered with an error by the bridge
+itself.
 
 1.5 Top level
 -------------
@@ -354,3 +409,193 @@ holds few credits, so the preference goes to ports whose MAC FIFO is running
 low. Without it, a 25 Gb/s port of 65-byte frames, which needs a cell read
 every 4.9 cycles against the limit of one every four, loses grants to slower
 ports and falls to about 90% of its rate.
+
+4. Memories
+===========
+
+The RAMs of the full-size configuration are listed in the following table.
+Each is an instance of ``bqt_ram_sp`` (SP, one port) or ``bqt_ram_1r1w``
+(1R1W, one read and one write port), given in logical words and bits. The
+RAM wrappers map them onto macros, and several narrow 1R1W arrays are packed
+into one wider macro. The post-reset sweep writes every RAM that is read
+before traffic writes it (free lists, queue state, head copies, counts,
+averages, QCFG, scheduler and shaper tables, per-queue statistics). The cell
+data, packet, attribute, link, skid and FIFO RAMs are always written before
+they are read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 14 8 8 38
+
+   * - Unit
+     - Instance
+     - Words x bits
+     - Copies
+     - Ports
+     - Content
+   * - ``bqt_adm``
+     - ``u_skid``
+     - 16 x 615
+     - 1
+     - 1R1W
+     - Skid buffer, one beat and its ``tuser`` an entry
+   * - ``bqt_adm``
+     - ``u_qcfg``
+     - 8,192 x 10
+     - 1
+     - SP
+     - QCFG per queue
+   * - ``bqt_adm``
+     - ``u_count``
+     - 8,192 x 15
+     - 1
+     - 1R1W
+     - Cell count per queue
+   * - ``bqt_adm``
+     - ``u_average``
+     - 8,192 x 23
+     - 1
+     - SP
+     - WRED average per queue
+   * - ``bqt_calloc``
+     - ``u_fifo``
+     - 2,048 x 11
+     - 8
+     - 1R1W
+     - Free list of each bank
+   * - ``bqt_cbuf``
+     - ``u_bank``
+     - 2,048 x 512
+     - 8
+     - SP
+     - Cell data, one bank each
+   * - ``bqt_qm``
+     - ``u_state``
+     - 8,192 x 57
+     - 1
+     - 1R1W
+     - Head, head length, tail and frame count per queue
+   * - ``bqt_qm``
+     - ``u_packet``
+     - 16,384 x 28
+     - 1
+     - SP
+     - Next frame and length, indexed by first cell
+   * - ``bqt_qm``
+     - ``u_attr``
+     - 16,384 x 25
+     - 1
+     - SP
+     - Frame attributes, indexed by first cell
+   * - ``bqt_qm``
+     - ``u_next``
+     - 16,384 x 14
+     - 1
+     - 1R1W
+     - Next-cell link
+   * - ``bqt_qm``
+     - ``u_copy``
+     - 1,024 x 15
+     - 8
+     - 1R1W
+     - Head length and more-than-one bit, one copy per queue index
+   * - ``bqt_sched``
+     - ``u_site_cfg``
+     - 256 x 40
+     - 1
+     - 1R1W
+     - Site service range and quantum
+   * - ``bqt_sched``
+     - ``u_site_state``
+     - 256 x 41
+     - 1
+     - 1R1W
+     - Site pointers and deficit
+   * - ``bqt_sched``
+     - ``u_service_cfg``
+     - 1,024 x 140
+     - 1
+     - 1R1W
+     - Service and queue quanta
+   * - ``bqt_sched``
+     - ``u_service_state``
+     - 1,024 x 150
+     - 1
+     - 1R1W
+     - Service and queue deficits and queue pointer
+   * - ``bqt_sched``
+     - ``u_parent``
+     - 1,024 x 8
+     - 1
+     - 1R1W
+     - Service parent
+   * - ``bqt_sched``
+     - ``u_sweep``
+     - 64 x 128
+     - 1
+     - 1R1W
+     - Service parents, 16 a word, for the sweep
+   * - ``bqt_shp``
+     - ``u_int_ram``
+     - 16 x 352
+     - 2
+     - 1R1W
+     - Site bucket levels, eight nodes a word
+   * - ``bqt_shp``
+     - ``u_frac_ram``
+     - 16 x 416
+     - 2
+     - 1R1W
+     - Site bucket fractions
+   * - ``bqt_shp``
+     - ``u_shape_ram``
+     - 16 x 832
+     - 2
+     - 1R1W
+     - Site rates and bursts
+   * - ``bqt_shp``
+     - ``u_int_ram``
+     - 32 x 352
+     - 4
+     - 1R1W
+     - Service bucket levels, eight nodes a word
+   * - ``bqt_shp``
+     - ``u_frac_ram``
+     - 32 x 416
+     - 4
+     - 1R1W
+     - Service bucket fractions
+   * - ``bqt_shp``
+     - ``u_shape_ram``
+     - 32 x 832
+     - 4
+     - 1R1W
+     - Service rates and bursts
+   * - ``bqt_deq``
+     - ``u_desc_ram``
+     - 512 x 38
+     - 1
+     - 1R1W
+     - Descriptor FIFOs, 4 entries per port and priority
+   * - ``bqt_deq``
+     - ``u_express_ram``
+     - 256 x 105
+     - 1
+     - 1R1W
+     - Express FIFOs, 16 entries per port, with timestamps
+   * - ``bqt_regs``
+     - ``u_ram`` (in count)
+     - 8,192 x 64
+     - 1
+     - 1R1W
+     - Accepted and dropped frames per queue
+   * - ``bqt_regs``
+     - ``u_ram`` (out count)
+     - 8,192 x 80
+     - 1
+     - 1R1W
+     - Sent frames and bytes per queue
+
+Flops hold the rest of the state, among them the egress FIFO of eight beats,
+the port and express cap buckets, the pool and pair counts, the port and drop
+statistics and every register that is not a table.
