@@ -101,8 +101,9 @@ The findings of the first review are listed in the following table.
      - High
      - The EOP charge writes the value read at the decision plus forwarded
        releases, and the averages have their own RAM.
-     - ``top_line_rate_1`` (148.81 Mpps at 64 bytes with no drop). The test
-       does not check ``s_axis_tready`` slot by slot
+     - ``top_line_rate_1`` (148.81 Mpps at 64 bytes with no drop) and
+       ``top_ingress_rate_1`` (``s_axis_tready`` checked slot by slot at
+       148.8 Mpps)
    * - 10
      - With a 256-cycle service refresh a 10 Gb/s service could miss a
        100 us window by about 2.4 KB.

@@ -324,6 +324,9 @@ in the following table. A case whose row names no test is a gap.
        ``bqt_adm_cov_charge_and_release``
    * - Two express decisions for a port's last entry
      - ``top_express_full_1``. Cover point ``bqt_adm_cov_express_entries_full``
+   * - Express entry reserved and freed on one port in one cycle
+     - ``top_express_full_1`` runs express traffic at the entry limit, but no
+       cover point counts the same-cycle case, so it is a gap
    * - Cell write and cell read of one bank
      - ``unit_calloc``, every top-level test with the assertions
        ``bqt_calloc_offer_not_read_bank`` and ``bqt_cbuf_bank_conflict``.
@@ -343,8 +346,10 @@ in the following table. A case whose row names no test is a gap.
      - ``top_shaping_1``, ``top_topology_1``
    * - OVERHEAD write and a charge
      - None. Gap
-   * - Hardware update and APB read of one statistic
-     - ``top_stats_1`` (reads low then high while counting)
+   * - Hardware update and APB read of one read-only register
+     - ``top_stats_1`` (statistics read low then high while counting). The
+       other read-only registers are read under traffic by their tests
+       without a same-cycle check
    * - LFSR write and a decision, HEADROOM_HWM write and a headroom change,
        CREDIT_ERR write and a credit error in one cycle
      - ``top_reg_races_1`` (each write swept across its event, outcomes of
@@ -353,6 +358,10 @@ in the following table. A case whose row names no test is a gap.
      - ``top_config_race_1`` (QCFG, SHARED_LIMIT, XOFF_THRESH, HEADROOM and a
        WRED maximum), ``top_express_share_1`` (EXPRESS_LIMIT and
        EXPRESS_MAX_LEN)
+   * - XOFF_THRESH or XON_THRESH write and the pair's state
+     - ``top_config_race_1`` writes XOFF_THRESH under traffic, but the
+       model's ``pfc_xoff`` check is blind for 1,000 cycles after each
+       threshold write, so it is a gap
    * - Length limit write during a frame
      - None. Gap
    * - Topology, quantum or PRIO_MAP write under traffic
@@ -372,6 +381,9 @@ in the following table. A case whose row names no test is a gap.
        before its enable), ``top_reg_races_1`` (lower limit on an enabled
        port, at rest and under traffic). Nothing counts a return and a read
        in one cycle
+   * - PORT_CTRL write that clears enable and a frame start on its port
+     - ``top_disable_1`` and ``top_express_share_1`` disable ports under
+       traffic, but no test aims the write at a frame start, so it is a gap
 
 2.8 Further features
 --------------------
@@ -577,6 +589,10 @@ review have no test that runs today, or a check weaker than the case needs.
        the cycle after it
    * - A credit return beside a beat read in one cycle
      - No cover point counts the same-cycle case
+   * - An express entry reserved and freed on one port in one cycle, a
+       PORT_CTRL disable aimed at a frame start, and an XOFF_THRESH or
+       XON_THRESH write checked against ``pfc_xoff``
+     - Not provoked or not checked (section 2.7)
    * - Scheduled and express charge of one port PIR bucket in one cycle
      - ``unit_shp`` drives both at random, but no cover point shows that the
        same-cycle case was hit
