@@ -218,7 +218,7 @@
 #define BQT_SHP_OVERHEAD(p)   (BQT_WIN_SHP + 0x7000u + 4u * (p))
 #define BQT_SHP_OVERHEAD_MASK 0x000000FFu
 
-/* Levels are signed whole bytes */
+/* Levels are signed whole bytes, 22 bits extended to 32 */
 #define BQT_SHP_CIR_LEVEL(n)  (BQT_WIN_SHP + 0x8000u + 16u * (n))
 #define BQT_SHP_PIR_LEVEL(n)  (BQT_SHP_CIR_LEVEL(n) + 0x4u)
 #define BQT_SHP_XCAP_LEVEL(p) (BQT_WIN_SHP + 0xE000u + 16u * (p))
@@ -234,6 +234,7 @@
 #define BQT_DEQ_PORT_CTRL_LIMIT_MASK   0x0000FF00u
 
 #define BQT_DEQ_CREDITS(p)             (BQT_WIN_DEQ + 0x0040u + 4u * (p))
+#define BQT_DEQ_CREDITS_MASK           0x000000FFu
 
 /* Sticky per port, write 1 to clear */
 #define BQT_DEQ_CREDIT_ERR             (BQT_WIN_DEQ + 0x0080u)
