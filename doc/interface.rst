@@ -67,8 +67,7 @@ asserted.
      - 1
      - ``clk``
      - ``rst_n``, 0
-     - Ingress beat accepted when high with ``s_axis_tvalid``. Low until the
-       post-reset sweep ends (section 9)
+     - Ingress beat accepted when high with ``s_axis_tvalid``
    * - ``s_axis_tdata``
      - in
      - 512
@@ -282,11 +281,11 @@ with no bytes. A frame exactly at the limit is not in error.
 3.4 Flow control
 ----------------
 
-``s_axis_tready`` is low until the core has finished its post-reset sweep
-(section 9). It can also fall when the skid buffer is full, when eight frames
-are between their SOP and their decision or write, when no cell can be written
-in that cycle, and to pace frames of one beat to one per slot. At 100 Gb/s of
-64-byte frames (148.8 Mpps) ``s_axis_tready`` does not hold back traffic.
+Apart from the post-reset sweep (section 9), ``s_axis_tready`` falls when the
+skid buffer is full, when eight frames are between their SOP and their decision
+or write, when no cell can be written in that cycle, and to pace frames of one
+beat to one per slot. At 100 Gb/s of 64-byte frames (148.8 Mpps)
+``s_axis_tready`` does not hold back traffic.
 
 4. Admission
 ============
@@ -1204,7 +1203,8 @@ following table. Express queues have no per-queue counters.
 Every statistic is read-only, starts at zero and wraps at its width. Reading a
 low word captures the high word of the same counter, and reading any high word
 returns the value captured by the latest low-word read, so a counter is read
-consistently as low then high. The high word of a 32-bit counter reads zero.
+consistently as low then high. A low-word read of a 32-bit counter captures
+zero, so its high word then reads zero.
 A frame is counted as sent when its last cell is read, and its bytes are its
 frame length without OVERHEAD. Frames to an invalid queue count only in
 DROP_COUNT. The port counters include express frames.
@@ -1218,26 +1218,26 @@ values, which takes at most 8,400 cycles. At its end the core raises
 ``s_axis_tready`` and sets its ready flag, which STATUS.ready shows after the
 flag's synchronizer into the APB domain, so ``s_axis_tready`` can rise a few
 cycles before a read of STATUS sees ready. Until STATUS.ready is set core
-accesses get ``pslverr`` (section 8.1). While
-``rst_n`` is asserted ``m_axis_tvalid`` and every ``pfc_xoff`` bit are low.
+accesses get ``pslverr`` (section 8.1). While a reset is asserted the outputs
+of its domain hold the values given in section 2.
 
 A reset of the core domain alone returns the core and its configuration to
 reset values and discards every buffered frame. The upstream and MAC side must
-treat it as a link reset: a frame in progress on ingress must be restarted from
-its SOP, and each port's MAC FIFO must be flushed before software enables the
-port again. An APB access that is in flight when the core resets completes with
-``pslverr``. SCRATCH keeps its value, because it is in the APB domain.
+treat it as a link reset. A frame in progress on ingress must be restarted
+from its SOP, and each port's MAC FIFO must be flushed before the port is
+enabled again (section 5.2). An APB access that is in flight when the core
+resets completes with ``pslverr``. SCRATCH keeps its value, because it is in
+the APB domain.
 
 A reset of the APB domain alone leaves the core, its configuration and its
-traffic untouched, and clears SCRATCH. ``pready`` is low while ``presetn`` is
-asserted. A core access in flight when ``presetn`` is asserted is either
-completed or dropped in the core, and never repeated.
+traffic untouched, and clears SCRATCH. A core access in flight when
+``presetn`` is asserted is either completed or dropped in the core, and never
+repeated.
 
 An access whose setup phase falls in the first cycle after either reset ends
-completes. After a core reset, ID, STATUS and SCRATCH answer at once and a core
-access gets ``pslverr`` until STATUS.ready is set. After an APB reset that cut
-off an access, the first core access may wait for the cut-off access to finish
-in the core, so the bound of section 8.1 does not hold for it.
+completes. After an APB reset that cut off an access, the first core access
+may wait for the cut-off access to finish in the core, so the bound of section
+8.1 does not hold for it.
 
 10. Concurrent operations
 =========================
