@@ -1301,8 +1301,8 @@ rather than repeated.
        count at that time
    * - CREDIT_ERR write and a credit error of the same port in one cycle
      - The bit is set
-   * - QCFG, LOSSLESS, pool limit, threshold, WRED or PORT_CTRL enable write
-       and a decision
+   * - QCFG, LOSSLESS, SHARED_LIMIT, EXPRESS_LIMIT, XOFF_THRESH, HEADROOM,
+       WRED or PORT_CTRL enable write and a decision
      - The write takes effect in one core cycle between the start of its
        APB access (``psel`` asserted) and its completion (``pready``).
        Decisions before that cycle use the old value and later ones the new
