@@ -9,7 +9,8 @@ task automatic check_register_map();
                      'h0_0400, 'h1_0020, 'h1_003C, 'h1_0080, 'h1_040C, 'h1_0434, 'h1_0800,
                      'h2_8000, 'h3_0008, 'h3_0080, 'h3_0C00, 'h3_3000, 'h4_5100, 'h4_6008,
                      'h4_600C, 'h4_7040, 'h4_8008, 'h4_D100, 'h4_E004, 'h4_E100, 'h5_0084,
-                     'h5_0100, 'h6_0000, 'h7_0000, 'hC_0000, 'hF_FFFC};
+                     'h5_0100, 'h6_0000, 'h7_0000, 'hC_0000, 'hF_FFFC, 'h0_0009,
+                     'h0_010A, 'h1_0007, 'h2_0001, 'h3_0002, 'h4_0003, 'h5_0001, 'h8_0012};
   int mapped[]   = '{'h0_0108, 'h0_0144, 'h0_0214, 'h0_03F4, 'h1_02FC, 'h1_0300, 'h1_03F8,
                      'h1_03FC, 'h1_07F0, 'h2_7FFC, 'h3_0BFC, 'h3_2FFC, 'h3_8000, 'h3_FFFC,
                      'h4_50FC, 'h4_60F4, 'h4_703C, 'h4_D0F4, 'h4_E0F0, 'h5_003C, 'h5_007C,
@@ -30,6 +31,7 @@ task automatic check_register_map();
   reg_read(ADM_PAIR_STATS + 8 * 5 + 4, data);
   reg_read(REG_ID, data);
   reg_read(REG_FREE_CELLS, data);
+  reg_read(REG_SCRATCH, data);
 endtask
 
 task automatic test_errors();

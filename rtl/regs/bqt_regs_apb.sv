@@ -100,7 +100,11 @@ module bqt_regs_apb
     local_hit   = 1'b0;
     local_error = 1'b0;
     local_rdata = '0;
-    if (paddr[CSR_ADDR_W-1:16] == {(CSR_ADDR_W - 16) {1'b0}}) begin
+    // Unaligned addresses are refused here, so no window sees them
+    if (paddr[1:0] != 2'b00) begin
+      local_hit   = 1'b1;
+      local_error = 1'b1;
+    end else if (paddr[CSR_ADDR_W-1:16] == {(CSR_ADDR_W - 16) {1'b0}}) begin
       unique case (paddr[15:2])
         REG_ID[15:2]: begin
           local_hit   = 1'b1;
