@@ -784,9 +784,10 @@ core is in reset. Every other register is in the core domain. A core access
 crosses to the core, one at a time, and completes within 8 ``pclk`` cycles plus
 96 ``clk`` cycles, even under full traffic.
 
-``pslverr`` is set for an unmapped address, a write to a read-only register,
-and any core access while the core is in reset or in its post-reset sweep
-(STATUS.ready clear). A write that gets ``pslverr`` changes nothing.
+``pslverr`` is set for an unmapped address, an address whose bits 1:0 are not
+zero, a write to a read-only register, and any core access while the core is
+in reset or in its post-reset sweep (STATUS.ready clear). A write that gets
+``pslverr`` changes nothing, and a read that gets it returns zero.
 
 8.2 Global window
 -----------------
@@ -1158,7 +1159,8 @@ The dequeue window is at 0x5_0000, as listed in the following table.
      - PORT_CTRL[p]
      - RW
      - 0x2000
-     - Bit 0 enable, bits 15:8 credit limit in beats (1 to 255)
+     - Bit 0 enable, bits 15:8 credit limit in beats (1 to 255). A port
+       enabled with a limit of 0 has no credit and starts no frame
    * - 0x0040 + 4p
      - CREDITS[p]
      - RO
