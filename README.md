@@ -3,12 +3,15 @@
 Bequia-TM is an egress traffic manager for a 100 Gb/s mobile backhaul router
 with up to 16 Ethernet ports of 1, 10 or 25 Gb/s. It is written in
 SystemVerilog for one core clock of 360 MHz on ASAP7. The behaviour at its
-ports and registers is specified in `doc/interface.rst`.
+ports and registers is specified in the Bequia-TM Interface Specification in
+`doc/`.
 
 The units of `bqt_top` and their connections are shown below. Not drawn are
 the two reset synchronizers, the register that samples `pfc_pause` once for
 both `bqt_sched` and `bqt_deq`, `credit_return` into `bqt_sched` (for its port
-rates), and `free_cells` from `bqt_calloc` to `bqt_regs`.
+rates), `free_cells` from `bqt_calloc` to `bqt_regs`, `enq_ready` from
+`bqt_qm` to `bqt_adm`, the units' `init_done` flags and the `core_ready`
+register that gates `bqt_adm` and `bqt_regs`.
 
 ```
                    +-------------------- xdesc -----------------------------+
@@ -26,8 +29,8 @@ rates), and `free_cells` from `bqt_calloc` to `bqt_regs`.
              |            |   link_wr      |   bqt_qm   |--- link_rd_rsp>|            |
              +------------+                |            |--- desc ------>|            |
                 |      ^                   +------------+                |            |
-                |      |         head_req,   |      ^  nonempty,         |            |
-        in_stat |      | csr     pop_req     v      |  enq_note,         |            |
+                |      |         head_req,   ^      |  nonempty,         |            |
+        in_stat |      | csr     pop_req     |      v  enq_note,         |            |
                 v      |                   +------------+  head_rsp      |            |
              +------------+                |            |<-- desc_pop, --|            |
   APB4 ----->|            |--- csr ------->| bqt_sched  |    port_enable |            |
@@ -98,7 +101,7 @@ constraints in `syn/pnr/`.
 | Folder | Content |
 |---|---|
 | `rtl/` | The design, one folder per unit, with the file list `rtl/bqt_top.f` |
-| `dv/` | C reference model, top-level testbench, tests, unit testbenches, macro models and mutant table |
+| `dv/` | C reference model, top-level testbench, tests, unit testbenches, gate-level testbenches, macro models and mutant table |
 | `formal/` | Proofs at small sizes |
 | `doc/` | Interface specification, microarchitecture, test plan, design review, known issues |
 | `sw/` | Register header for software |
@@ -175,4 +178,4 @@ scheduler RTL, gave the scheduler +157 ps and every unit +93 ps or more.
 
 ## Known issues
 
-See `doc/known_issues.rst`.
+See the Bequia-TM Known Issues in `doc/`.
