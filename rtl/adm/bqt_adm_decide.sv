@@ -527,6 +527,8 @@ module bqt_adm_decide
   logic        [    RES_W-1:0] pick_reserved;
   logic        [   FREE_W-1:0] express_room;
   logic        [  CELLS_W-1:0] express_need_q;
+  logic        [  CELLS_W-1:0] express_need_late_q;
+  logic        [  COUNT_W-1:0] express_limit_q;
   logic                        express_ok;
   logic        [  COUNT_W-1:0] share_base;
   logic        [  COUNT_W-1:0] share_room_q;
@@ -549,17 +551,22 @@ module bqt_adm_decide
   assign express_limit_less = express_limit_bytes - 1'b1;
 
   // Share less one frame, so the test is one compare of the port's count.
-  // Both flops follow a configuration write within two cycles.
+  // The pool test takes the limit and the frame size from flops that switch
+  // in the same cycle as the share, so no decision mixes old and new values.
   assign share_base = express_limit >> SHARE_SHIFT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      express_need_q <= '0;
-      share_room_q   <= '0;
+      express_need_q      <= '0;
+      express_need_late_q <= '0;
+      express_limit_q     <= '0;
+      share_room_q        <= '0;
       port_enable_q  <= '0;
     end else begin
       express_need_q <= (express_limit_bytes == '0) ? CELLS_W'(1) :
           CELLS_W'(express_limit_less[LEN_W-1:BYTE_W]) + 1'b1;
+      express_need_late_q <= express_need_q;
+      express_limit_q <= express_limit;
       share_room_q <= (share_base > COUNT_W'(express_need_q)) ?
           share_base - COUNT_W'(express_need_q) : '0;
       port_enable_q <= port_enable;
@@ -592,8 +599,8 @@ module bqt_adm_decide
     end
   end
 
-  assign express_room = FREE_W'(express_limit) - FREE_W'(express_used);
-  assign express_ok   = !express_room[FREE_W-1] && (express_room >= FREE_W'(express_need_q));
+  assign express_room = FREE_W'(express_limit_q) - FREE_W'(express_used);
+  assign express_ok   = !express_room[FREE_W-1] && (express_room >= FREE_W'(express_need_late_q));
   assign share_ok     = pick_xport_used <= share_room_q;
 
   always_comb begin
