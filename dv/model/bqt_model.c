@@ -299,6 +299,7 @@ static stat_event_t stat_fifo[PEND_SIZE];
 static int      stat_head;
 static int      stat_len;
 static int      hint_pool[HINT_SIZE];
+static int      pool_expected[HINT_SIZE];
 static uint64_t hints_received;
 static uint64_t regular_admitted;
 
@@ -1744,10 +1745,10 @@ static const char *reason_name(int reason)
   return names[reason];
 }
 
-static int rank_of(int path, int accepted, int reason, int pool)
+// Rank of a drop reason along its path, as judge gives it
+static int drop_rank(int path, int reason)
 {
   if (path == 1) {
-    if (accepted) return 3;
     switch (reason) {
       case DROP_EXPRESS_FIFO:  return 0;
       case DROP_EXPRESS_POOL:  return 1;
@@ -1755,11 +1756,7 @@ static int rank_of(int path, int accepted, int reason, int pool)
       default:                 return -1;
     }
   }
-  if (path == 2) {
-    if (accepted) return pool == POOL_HEADROOM ? 1 : 2;
-    return reason == DROP_HEADROOM ? 0 : -1;
-  }
-  if (accepted) return 3;
+  if (path == 2) return reason == DROP_HEADROOM ? 0 : -1;
   switch (reason) {
     case DROP_SHARED_POOL: return 0;
     case DROP_THRESHOLD:   return 1;
@@ -1778,33 +1775,87 @@ static void lfsr_step(void)
   cfg.lfsr = lfsr_next(cfg.lfsr);
 }
 
-// Whether the DUT outcome is one that a pair of verdicts allows: 1 when it
-// is, 0 when it is not, -1 when the pool must wait for the enqueue report
-static int outcome_allowed(const verdict_t *vh, const verdict_t *vl, int accepted, int reason,
-                           int *pool)
-{
-  int dut_rank;
+// ============================================================================
+// Outcome between two occupancy bounds
+// ============================================================================
 
-  *pool = POOL_NONE;
-  if (vh->reason == vl->reason && vh->pool == vl->pool) {
-    int model_accept = vh->reason == DROP_NONE;
-    if (model_accept != accepted || (!accepted && reason != vh->reason)) return 0;
-    if (accepted) *pool = vh->pool;
-    return 1;
+// Each step of a path drops on a count at or above its limit, so the step
+// that decides can only move earlier as occupancy grows. Every occupancy
+// between the low and the high bound thus gives a rank between the two
+// verdicts' ranks.
+
+static int bounds_agree(const verdict_t *high, const verdict_t *low)
+{
+  return high->reason == low->reason && high->pool == low->pool;
+}
+
+// Pools an admitted frame may have taken, as a mask of pool bits. Zero when
+// no occupancy between the bounds admits the frame.
+static int admit_pools(const verdict_t *high, const verdict_t *low)
+{
+  int mask = 0;
+  int rank;
+
+  if (bounds_agree(high, low)) return high->reason == DROP_NONE ? 1 << high->pool : 0;
+  if (high->path == 1) return low->rank >= 3 ? 1 << POOL_EXPRESS : 0;
+  if (high->path == 3) return low->rank >= 3 ? 1 << POOL_SHARED : 0;
+  for (rank = high->rank; rank <= low->rank; rank++) {
+    if (rank == 1) mask |= 1 << POOL_HEADROOM;
+    if (rank == 2) mask |= 1 << POOL_SHARED;
   }
-  dut_rank = rank_of(vh->path, accepted, reason, POOL_NONE);
-  if (accepted && vh->path == 2) {
-    if (vh->rank <= 1 && vl->rank >= 2) {
-      if (hints_received <= regular_admitted) return -1;
-      *pool = hint_pool[regular_admitted % HINT_SIZE];
-    } else {
-      *pool = vl->rank >= 2 ? POOL_SHARED : POOL_HEADROOM;
-    }
-    dut_rank = rank_of(2, 1, 0, *pool);
-  } else if (accepted) {
-    *pool = vh->path == 1 ? POOL_EXPRESS : POOL_SHARED;
+  return mask;
+}
+
+static int drop_possible(const verdict_t *high, const verdict_t *low, int reason)
+{
+  int rank;
+
+  if (reason == DROP_NONE) return 0;
+  if (bounds_agree(high, low)) return high->reason == reason;
+  rank = drop_rank(high->path, reason);
+  return rank >= 0 && rank >= high->rank && rank <= low->rank;
+}
+
+// Whether an occupancy between the bounds gives the DUT's admit or drop
+static int outcome_possible(const verdict_t *high, const verdict_t *low, int accepted, int reason)
+{
+  return accepted ? admit_pools(high, low) != 0 : drop_possible(high, low, reason);
+}
+
+// Enqueue reports arrive in decision order, one per admitted regular frame
+static int pool_reported(void)
+{
+  return hints_received > regular_admitted;
+}
+
+// The pool in the DUT's enqueue report of an admitted regular frame must be
+// the one the decision gave, checked at whichever comes second
+static void pool_check(uint64_t index)
+{
+  int expected = pool_expected[index % HINT_SIZE];
+  int seen     = hint_pool[index % HINT_SIZE];
+
+  if (expected != POOL_NONE && seen != expected) {
+    fail("admitted regular frame number %llu enqueued to pool %d, expected pool %d",
+         (unsigned long long)index, seen, expected);
   }
-  return dut_rank >= vh->rank && dut_rank <= vl->rank;
+}
+
+// Pool of an admitted frame out of the pools its bounds allow. When a
+// lossless frame may be in either pool the DUT's enqueue report picks it,
+// and -1 asks the caller to wait for that report.
+static int admitted_pool(const frame_t *f, int mask)
+{
+  int pool;
+
+  for (pool = 0; pool < POOL_NONE; pool++) {
+    if (mask == 1 << pool) return pool;
+  }
+  if (mask == 0) {
+    if (f->express) return POOL_EXPRESS;
+    return pool_reported() ? hint_pool[regular_admitted % HINT_SIZE] : POOL_SHARED;
+  }
+  return pool_reported() ? hint_pool[regular_admitted % HINT_SIZE] : -1;
 }
 
 // ============================================================================
@@ -2010,14 +2061,14 @@ static int race_decide(frame_t *f, int accepted, int reason, int *pool, verdict_
   int         first[RACE_STORES];
   uint32_t    saved[RACE_STORES];
   int         match[RACE_COMBOS];
-  int         chosen[RACE_COMBOS];
+  int         pools[RACE_COMBOS];
+  int         pool_union = 0;
   verdict_t   high_v[RACE_COMBOS];
   verdict_t   low_v[RACE_COMBOS];
   int         nstores = 0;
   int         combos = 1;
   int         allowed = 0;
   int         differ = 0;
-  int         pools_differ = 0;
   int         any_old = 0;
   int         any_new = 0;
   int         c;
@@ -2060,9 +2111,10 @@ static int race_decide(frame_t *f, int accepted, int reason, int *pool, verdict_
     bound_occupancy(f, &high, &low_occ);
     high_v[c] = judge(f, &high);
     low_v[c]  = judge(f, &low_occ);
-    match[c]  = outcome_allowed(&high_v[c], &low_v[c], accepted, reason, &chosen[c]);
+    match[c]  = outcome_possible(&high_v[c], &low_v[c], accepted, reason);
+    pools[c]  = accepted ? admit_pools(&high_v[c], &low_v[c]) : 0;
     for (k = 0; k < nstores; k++) *stores[k] = saved[k];
-    if (match[c] < 0) return -1;
+    if (match[c]) pool_union |= pools[c];
     if (c > 0 && (high_v[c].reason != high_v[0].reason || high_v[c].pool != high_v[0].pool ||
                   low_v[c].reason != low_v[0].reason || low_v[c].pool != low_v[0].pool)) {
       differ = 1;
@@ -2070,16 +2122,12 @@ static int race_decide(frame_t *f, int accepted, int reason, int *pool, verdict_
   }
 
   // Admitted to shared or headroom under different values: the DUT's
-  // enqueue names the pool
-  for (c = 0; c < combos; c++) {
-    for (i = 0; i < c; i++) {
-      if (match[c] && match[i] && chosen[c] != chosen[i]) pools_differ = 1;
-    }
-  }
-  if (pools_differ) {
-    if (hints_received <= regular_admitted) return -1;
+  // enqueue names the pool, and only the values that allow it remain
+  if (accepted) {
+    *pool = admitted_pool(f, pool_union);
+    if (*pool < 0) return -1;
     for (c = 0; c < combos; c++) {
-      if (match[c] && chosen[c] != hint_pool[regular_admitted % HINT_SIZE]) match[c] = 0;
+      if (!(pools[c] & (1 << *pool))) match[c] = 0;
     }
   }
 
@@ -2093,7 +2141,6 @@ static int race_decide(frame_t *f, int accepted, int reason, int *pool, verdict_
       if (v == low[k]) any_old = 1;
       else any_new = 1;
     }
-    if (!allowed) *pool = chosen[c];
     allowed++;
     if (high_v[c].updates_avg) {
       updates = 1;
@@ -2167,19 +2214,6 @@ static int race_covers(const frame_t *f)
          f->sop_cycle <= race_until;
 }
 
-// Whether the reported outcome lies between the verdicts at the two bounds
-static int outcome_fits(const verdict_t *high, const verdict_t *low, const stat_event_t *s)
-{
-  int rank;
-
-  if (high->reason == low->reason && high->pool == low->pool) {
-    if (s->accepted) return high->reason == DROP_NONE;
-    return high->reason == s->reason;
-  }
-  rank = rank_of(high->path, s->accepted, s->accepted ? DROP_NONE : s->reason, POOL_NONE);
-  return rank >= high->rank && rank <= low->rank;
-}
-
 static void race_judge(const frame_t *f, const occupancy_t *high, const occupancy_t *low,
                        const stat_event_t *s, verdict_t *vh, verdict_t *vl)
 {
@@ -2195,7 +2229,8 @@ static void race_judge(const frame_t *f, const occupancy_t *high, const occupanc
   cfg.express_limit   = limit;
   cfg.express_max_len = max_len;
   express_race_decisions++;
-  if (!outcome_fits(vh, vl, s) && outcome_fits(&oh, &ol, s)) {
+  if (!outcome_possible(vh, vl, s->accepted, s->reason) &&
+      outcome_possible(&oh, &ol, s->accepted, s->reason)) {
     *vh = oh;
     *vl = ol;
   }
@@ -2306,7 +2341,7 @@ static void lfsr_race_decide(const frame_t *f, const occupancy_t *high, const oc
   if (lfsr_pending) {
     verdict_t ph = lfsr_judge(f, high, lfsr_pending_value);
     verdict_t pl = lfsr_judge(f, low, lfsr_pending_value);
-    if (outcome_fits(&ph, &pl, s)) {
+    if (outcome_possible(&ph, &pl, s->accepted, s->reason)) {
       kept_high = ph;
       kept_low  = pl;
       matched   = 1;
@@ -2324,7 +2359,7 @@ static void lfsr_race_decide(const frame_t *f, const occupancy_t *high, const oc
     used = lfsr_used(g);
     gh   = lfsr_judge(f, high, used);
     gl   = lfsr_judge(f, low, used);
-    if (!outcome_fits(&gh, &gl, s)) {
+    if (!outcome_possible(&gh, &gl, s->accepted, s->reason)) {
       g->alive = 0;
       continue;
     }
@@ -2382,7 +2417,7 @@ static int decide_one(frame_t *f, const stat_event_t *s)
   int         accepted;
   int         reason;
   int         pool;
-  int         unclear;
+  int         matched;
   int         i;
 
   accepted = s->accepted;
@@ -2390,19 +2425,24 @@ static int decide_one(frame_t *f, const stat_event_t *s)
   pool     = POOL_NONE;
 
   if (race_pending(f)) {
-    int status = race_decide(f, accepted, reason, &pool, &vh, &vl);
-    if (status < 0) return 0;
+    matched = race_decide(f, accepted, reason, &pool, &vh, &vl);
+    if (matched < 0) return 0;
   } else {
-    bound_occupancy(f, &high, &low);
     if (lfsr_race_on) lfsr_collapse();
+    bound_occupancy(f, &high, &low);
     vh = judge(f, &high);
     vl = judge(f, &low);
+
+    // Wait for the pool report before the LFSR guesses step. Neither race
+    // below changes the pools a lossless frame may take.
+    if (accepted && admitted_pool(f, admit_pools(&vh, &vl)) < 0) return 0;
+
     if (race_covers(f)) race_judge(f, &high, &low, s, &vh, &vl);
     if (lfsr_race_on) lfsr_race_decide(f, &high, &low, s, &vh, &vl);
-    unclear = vh.reason != vl.reason || vh.pool != vl.pool;
-    if (!unclear) {
-      int model_accept = vh.reason == DROP_NONE;
-      if (model_accept != accepted || (!accepted && reason != vh.reason)) {
+    if (!bounds_agree(&vh, &vl)) ambiguous++;
+    matched = outcome_possible(&vh, &vl, accepted, reason);
+    if (!matched) {
+      if (bounds_agree(&vh, &vl)) {
         fail("admission of frame %llu (qid %d, in_port %d, prio %d, color %d, %d cells) at cycle %llu: "
              "expected %s, DUT %s %s (shared used %lld, queue count %d, pair %d/%d, express used %lld)",
              (unsigned long long)f->seq, f->qid, f->in_port, f->prio, f->color, f->cells,
@@ -2410,18 +2450,13 @@ static int decide_one(frame_t *f, const stat_event_t *s)
              reason_name(reason),
              (long long)high.shared_used, high.queue_count, high.pair_shared, high.pair_headroom,
              (long long)high.express_used);
-      }
-      if (accepted) pool = model_accept ? vh.pool : vl.pool;
-    } else {
-      int status = outcome_allowed(&vh, &vl, accepted, reason, &pool);
-      if (status < 0) return 0;
-      ambiguous++;
-      if (!status) {
+      } else {
         fail("admission of frame %llu (qid %d) at cycle %llu: DUT %s outside the possible %s .. %s",
              (unsigned long long)f->seq, f->qid, (unsigned long long)f->sop_cycle, reason_name(reason),
              reason_name(vh.reason), reason_name(vl.reason));
       }
     }
+    if (accepted) pool = admitted_pool(f, admit_pools(&vh, &vl));
   }
 
   if (accepted && pool == POOL_NONE) {
@@ -2451,6 +2486,8 @@ static int decide_one(frame_t *f, const stat_event_t *s)
     admitted_total++;
     if (!f->express) {
       q_accepted[f->qid]++;
+      pool_expected[regular_admitted % HINT_SIZE] = matched ? pool : POOL_NONE;
+      if (pool_reported()) pool_check(regular_admitted);
       regular_admitted++;
     } else {
       express_reserved[f->qid - MAX_QUEUES]++;
@@ -2620,10 +2657,13 @@ int bqt_model_decision(long long cycle, int qid, int in_port, int accepted, int 
 
 int bqt_model_enq_pool(int queue, int pool)
 {
+  int before = error_count;
+
   (void)queue;
   hint_pool[hints_received % HINT_SIZE] = pool;
+  if (hints_received < regular_admitted) pool_check(hints_received);
   hints_received++;
-  return 0;
+  return error_count - before;
 }
 
 int bqt_model_tick(long long cycle)
