@@ -67,6 +67,7 @@ TOP_reg_races_1   := reg_races 1
 TOP_express_share_1 := express_share 1
 TOP_ingress_rate_1 := ingress_rate 1
 TOP_reset_sweep_1 := reset_sweep 1
+TOP_shaped_siblings_1 := shaped_siblings 1
 
 # Full-length runs outside CI: name, test, seed and plusargs
 LONG_line_rate    := line_rate 1 +LR_SIZES=64,65,alternate +LR_MIXES=quad
@@ -82,7 +83,7 @@ LONG_line_rate_mix16_alternate := line_rate 1 +LR_SIZES=alternate +LR_MIXES=mix1
 LONG_line_rate_large_mixed := line_rate 1 +LR_SIZES=mixed +LR_MIXES=quad
 
 # Tests that fail today and are listed in the known issues
-KNOWN_FAIL        := top_shaping_1
+KNOWN_FAIL        := top_shaping_1 top_shaped_siblings_1
 
 UNIT_NAMES := $(patsubst UNIT_%,%,$(filter UNIT_%,$(.VARIABLES)))
 LONG_NAMES := $(patsubst LONG_%,%,$(filter LONG_%,$(.VARIABLES)))
