@@ -42,6 +42,7 @@ task automatic test_shaped_siblings();
   sibling_service(129, 0.0, 24);
   sibling_service(130, 0.0, 24);
 
+  shape_share_sites    = {16, 32};
   shape_share_services = {66, 67, 129, 130};
   shaped = {SERVICE_NODE + 64, SERVICE_NODE + 65, SERVICE_NODE + 128};
   foreach (shaped[i]) begin
