@@ -101,8 +101,10 @@ are named by their Makefile entry.
        shares within 2% of the fluid computation
      - ``top_shaping_1`` (windows, and shares at the queue, service and site
        levels), ``top_dwrr_overdraft_1`` (quanta below the frame length),
-       ``top_sched_work_1`` (excess turns at 3:1), ``unit_shp``, ``shaping``
-       in ``make long``
+       ``top_sched_work_1`` (excess turns at 3:1), ``top_shaped_siblings_1``
+       (services shaped to 0.5, 2 and 3 Gb/s beside unshaped siblings at
+       quanta of 9,216 bytes, frames of 64 to 1,518 bytes), ``unit_shp``,
+       ``shaping`` in ``make long``
      - Shaper conformance changes, DWRR turn ends
 
 2.2 Boundaries and units
@@ -146,7 +148,9 @@ those checks are not repeated per row.
        ``top_stats_1``
      - Admission outcomes, admission outcomes per color
    * - Admission: lossless accounting, headroom, XOFF
-     - ``top_lossless_1``, ``top_admission_1``
+     - ``top_lossless_1``, ``top_admission_1``. The reference model checks
+       the pool of every admitted regular frame against the pool of its
+       enqueue request
      - Enqueue pool, pool and headroom states, XOFF transitions
    * - Cell allocator: per-bank free lists, each write to a bank not being
        read
@@ -164,12 +168,12 @@ those checks are not repeated per row.
        DWRR, pause masking
      - ``top_shaping_1``, ``top_dwrr_overdraft_1``, ``top_sched_work_1``,
        ``top_vmiss_1``, ``top_topology_1``, ``top_pause_1``,
-       ``top_pause_toggle_1``, ``top_line_rate_4``
+       ``top_pause_toggle_1``, ``top_line_rate_4``, ``top_shaped_siblings_1``
      - DWRR turn ends
    * - Shaper: 1,296 dual-rate buckets from 64 kb/s to 100 Gb/s refreshed
        round robin, express rate caps
      - ``unit_shp`` (rates from 64 kb/s, same-word refresh and charge),
-       ``top_shaping_1``, ``top_express_cap_1``
+       ``top_shaping_1``, ``top_express_cap_1``, ``top_shaped_siblings_1``
      - Shaper conformance changes
    * - Dequeue: reassembly, 16 express queues, port credits, port enable
      - Every top-level test, ``top_credits_1``, ``top_disable_1``,
@@ -324,6 +328,11 @@ in the following table. A case whose row names no test is a gap.
        ``bqt_adm_cov_charge_and_release``
    * - Two express decisions for a port's last entry
      - ``top_express_full_1``. Cover point ``bqt_adm_cov_express_entries_full``
+   * - Express frame start and express decision of one port
+     - ``top_express_full_1``. Its decisions are exact while the port has no
+       credit, and a final burst arrives while the port sends its 16 waiting
+       frames. The model accepts either outcome of a start that may fall in
+       the decision window, and the test fails if no decision raced one
    * - Cell write and cell read of one bank
      - ``unit_calloc``, every top-level test with the assertions
        ``bqt_calloc_offer_not_read_bank`` and ``bqt_cbuf_bank_conflict``.

@@ -30,6 +30,7 @@ endtask
 task automatic test_express_full();
   int held[$] = '{7, 8, 9, 10, 11, 12, 13};
   int regular = 0;
+  int raced;
   int data;
 
   foreach (held[i]) begin
@@ -64,12 +65,26 @@ task automatic test_express_full();
   send_express_burst('{14}, 2);
   expect_express_drops("disabled port", 3, 3, 2, 2);
 
-  // Every admitted frame leaves once
+  // No held port has a credit, so no entry or cell was freed and every
+  // decision so far was exact
+  if (bqt_model_stat(STAT_AMBIGUOUS, 0) != 0) tb_error("express_full: admission decisions were ambiguous");
+
+  // Port 7 sends its 16 frames while new ones arrive, so entries are freed
+  // by frame starts inside decision windows. Either outcome of such a race is
+  // allowed, and the model checks each against its range.
   reg_write(ADM_EXPRESS_LIM, 2048);
   reg_write(ADM_EXPRESS_MAX, 2048);
+  raced = bqt_model_stat(STAT_AMBIGUOUS, 0);
+  mac_mbps[7] = 10000;
+  send_express_burst('{7}, 24);
+  raced = bqt_model_stat(STAT_AMBIGUOUS, 0) - raced;
+  $display("[%0d] express_full: %0d decisions raced a frame start, %0d more FIFO drops", cycle, raced,
+           bqt_model_stat(STAT_DROP_REASON, 7) - 3);
+  if (raced == 0) tb_error("express_full: no decision raced a frame start on port 7");
+
+  // Every admitted frame leaves once
   foreach (held[i]) mac_mbps[held[i]] = 10000;
   drain_and_check();
-  if (bqt_model_stat(STAT_AMBIGUOUS, 0) != 0) tb_error("express_full: admission decisions were ambiguous");
   if (bqt_model_stat(STAT_EXPRESS_COUNT, 0) != bqt_model_stat(STAT_ADMITTED, 0) - regular) begin
     tb_error($sformatf("express_full: %0d express frames left, %0d admitted",
                        bqt_model_stat(STAT_EXPRESS_COUNT, 0), bqt_model_stat(STAT_ADMITTED, 0) - regular));
