@@ -28,130 +28,192 @@ writes and reads at most one cell per cycle.
 2. Ports
 ========
 
-The ports are listed in the following table. All core-domain inputs are
-sampled on the rising edge of ``clk``.
+The ports are listed in the following table. Inputs are sampled on the rising
+edge of the clock given with them and are ignored while the named reset is
+asserted. An output holds the value given with its reset while that reset is
+asserted.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 8 10 60
+   :widths: 22 6 8 9 12 43
 
    * - Port
      - Dir
      - Width
+     - Clock
+     - Reset
      - Description
    * - ``clk``
      - in
      - 1
+     - none
+     - none
      - Core clock
    * - ``rst_n``
      - in
      - 1
-     - Core reset, active low, asynchronous assertion
+     - async
+     - none
+     - Core reset, active low. Asserted asynchronously and released inside the
+       block through a two-stage synchronizer on ``clk``
    * - ``s_axis_tvalid``
      - in
      - 1
+     - ``clk``
+     - ``rst_n``
      - Ingress beat valid
    * - ``s_axis_tready``
      - out
      - 1
+     - ``clk``
+     - ``rst_n``, 0
      - Ingress beat accepted when high with ``s_axis_tvalid``
    * - ``s_axis_tdata``
      - in
      - 512
+     - ``clk``
+     - ``rst_n``
      - Ingress data, byte 0 in bits 7:0
    * - ``s_axis_tkeep``
      - in
      - 64
+     - ``clk``
+     - ``rst_n``
      - Ingress byte enables
    * - ``s_axis_tlast``
      - in
      - 1
+     - ``clk``
+     - ``rst_n``
      - Last beat of a frame
    * - ``s_axis_tuser``
      - in
      - 103
+     - ``clk``
+     - ``rst_n``
      - Frame attributes, sampled on the first beat (section 3.1)
    * - ``m_axis_tvalid``
      - out
      - 1
+     - ``clk``
+     - ``rst_n``, 0
      - Egress beat valid
    * - ``m_axis_tready``
      - in
      - 1
+     - ``clk``
+     - ``rst_n``
      - Egress beat accepted
    * - ``m_axis_tdata``
      - out
      - 512
+     - ``clk``
+     - not reset
      - Egress data
    * - ``m_axis_tkeep``
      - out
      - 64
+     - ``clk``
+     - ``rst_n``, 0
      - Egress byte enables
    * - ``m_axis_tlast``
      - out
      - 1
+     - ``clk``
+     - ``rst_n``, 0
      - Last beat of a frame
    * - ``m_axis_tdest``
      - out
      - 4
+     - ``clk``
+     - ``rst_n``, 0
      - Egress port
    * - ``m_axis_tuser``
      - out
      - 82
-     - {timestamp 80, express 1, error 1}
+     - ``clk``
+     - ``rst_n``, 0
+     - {timestamp 80, express 1, error 1} (section 5.1)
    * - ``credit_return``
      - in
      - 16
+     - ``clk``
+     - ``rst_n``
      - A one-cycle pulse on bit p returns one beat of space in port p's MAC
        transmit FIFO
    * - ``pfc_pause``
      - in
      - 16 x 8
+     - ``clk``
+     - ``rst_n``
      - Level. Bit c of port p (index 8p + c) pauses egress priority c of port p
    * - ``pfc_xoff``
      - out
      - 16 x 8
+     - ``clk``
+     - ``rst_n``, 0
      - Level. Bit c of ingress port i (index 8i + c) asks the upstream peer on
        port i to stop priority c
    * - ``pclk``
      - in
      - 1
+     - none
+     - none
      - APB clock
    * - ``presetn``
      - in
      - 1
-     - APB reset, active low, asynchronous assertion
+     - async
+     - none
+     - APB reset, active low. Asserted asynchronously and released inside the
+       block through a two-stage synchronizer on ``pclk``
    * - ``psel``, ``penable``, ``pwrite``
      - in
      - 1 each
+     - ``pclk``
+     - ``presetn``
      - APB4 control
    * - ``paddr``
      - in
      - 20
+     - ``pclk``
+     - ``presetn``
      - APB byte address
    * - ``pwdata``
      - in
      - 32
+     - ``pclk``
+     - ``presetn``
      - APB write data
    * - ``pstrb``
      - in
      - 4
+     - ``pclk``
+     - ``presetn``
      - Ignored. Every write writes the whole register
    * - ``pprot``
      - in
      - 3
+     - ``pclk``
+     - ``presetn``
      - Ignored
    * - ``pready``
      - out
      - 1
+     - ``pclk``
+     - ``presetn``, 0
      - APB transfer complete
    * - ``prdata``
      - out
      - 32
+     - ``pclk``
+     - ``presetn``, 0
      - APB read data
    * - ``pslverr``
      - out
      - 1
+     - ``pclk``
+     - ``presetn``, 0
      - APB error, valid with ``pready``
 
 3. Ingress
@@ -219,13 +281,11 @@ with no bytes. A frame exactly at the limit is not in error.
 3.4 Flow control
 ----------------
 
-``s_axis_tready`` is low until the core has finished its post-reset sweep
-(section 9). It can also
-fall when the skid buffer is full, when eight frames are between
-their SOP and their decision or write, when no cell can be written in that
-cycle, and to pace frames of one beat to one per slot. At
-100 Gb/s of 64-byte frames (148.8 Mpps) ``s_axis_tready`` does not hold back
-traffic.
+Apart from the post-reset sweep (section 9), ``s_axis_tready`` falls when the
+skid buffer is full, when eight frames are between their SOP and their decision
+or write, when no cell can be written in that cycle, and to pace frames of one
+beat to one per slot. At 100 Gb/s of 64-byte frames (148.8 Mpps)
+``s_axis_tready`` does not hold back traffic.
 
 4. Admission
 ============
@@ -379,8 +439,8 @@ The lossless classes must not be changed while lossless frames are buffered.
 Every egress port may hold at most its own share of the express pool, so that
 express frames held by a disabled port never block sync traffic of the other
 ports. The quantities of the express tests of step 3 are given in the
-following table. Divisions round down, and EXPRESS_MAX_LEN above 9,216 acts as
-9,216.
+following table. Divisions round down, and EXPRESS_MAX_LEN is taken after the
+clamp of section 3.3.
 
 .. list-table::
    :header-rows: 1
@@ -724,9 +784,10 @@ core is in reset. Every other register is in the core domain. A core access
 crosses to the core, one at a time, and completes within 8 ``pclk`` cycles plus
 96 ``clk`` cycles, even under full traffic.
 
-``pslverr`` is set for an unmapped address, a write to a read-only register,
-and any core access while the core is in reset or in its post-reset sweep
-(STATUS.ready clear). A write that gets ``pslverr`` changes nothing.
+``pslverr`` is set for an unmapped address, an address whose bits 1:0 are not
+zero, a write to a read-only register, and any core access while the core is
+in reset or in its post-reset sweep (STATUS.ready clear). A write that gets
+``pslverr`` changes nothing, and a read that gets it returns zero.
 
 8.2 Global window
 -----------------
@@ -744,7 +805,7 @@ The global window is at 0x0_0000, as listed in the following table.
    * - 0x0000
      - ID
      - RO
-     - 0x4251_5401
+     - 0x4251_5410
      - Block identifier and revision
    * - 0x0004
      - STATUS
@@ -800,11 +861,11 @@ release.
      - Block identifier, the ASCII characters ``BQT``
    * - 7:4
      - major
-     - 0
+     - 1
      - Major revision
    * - 3:0
      - minor
-     - 1
+     - 0
      - Minor revision
 
 8.3 Admission window
@@ -1051,7 +1112,7 @@ for n from 272 to 1,295.
      - XCAP_RATE[p]
      - RW
      - 0xFFFF_FFFF
-     - Express cap of port p
+     - Bytes per cycle x 2^26, express cap of port p
    * - 0x6004 + 16p
      - XCAP_BURST[p]
      - RW
@@ -1078,7 +1139,8 @@ for n from 272 to 1,295.
      - burst
      - Whole bytes, signed
 
-Buckets start full after reset.
+Buckets start full after reset. A level reads as a signed 22-bit count of
+whole bytes, extended to 32 bits.
 
 8.7 Dequeue window
 ------------------
@@ -1097,17 +1159,18 @@ The dequeue window is at 0x5_0000, as listed in the following table.
      - PORT_CTRL[p]
      - RW
      - 0x2000
-     - Bit 0 enable, bits 15:8 credit limit in beats (1 to 255)
+     - Bit 0 enable, bits 15:8 credit limit in beats (1 to 255). A port
+       enabled with a limit of 0 has no credit and starts no frame
    * - 0x0040 + 4p
      - CREDITS[p]
      - RO
      - 0
-     - Current credit count
+     - Current credit count (bits 7:0)
    * - 0x0080
      - CREDIT_ERR
      - RW1C
      - 0
-     - Bit p set by a credit return beyond port p's limit
+     - Bit p (bits 15:0) set by a credit return beyond port p's limit
 
 8.8 Per-queue statistics
 ------------------------
@@ -1142,7 +1205,8 @@ following table. Express queues have no per-queue counters.
 Every statistic is read-only, starts at zero and wraps at its width. Reading a
 low word captures the high word of the same counter, and reading any high word
 returns the value captured by the latest low-word read, so a counter is read
-consistently as low then high. The high word of a 32-bit counter reads zero.
+consistently as low then high. A low-word read of a 32-bit counter captures
+zero, so its high word then reads zero.
 A frame is counted as sent when its last cell is read, and its bytes are its
 frame length without OVERHEAD. Frames to an invalid queue count only in
 DROP_COUNT. The port counters include express frames.
@@ -1156,26 +1220,26 @@ values, which takes at most 8,400 cycles. At its end the core raises
 ``s_axis_tready`` and sets its ready flag, which STATUS.ready shows after the
 flag's synchronizer into the APB domain, so ``s_axis_tready`` can rise a few
 cycles before a read of STATUS sees ready. Until STATUS.ready is set core
-accesses get ``pslverr`` (section 8.1). While
-``rst_n`` is asserted ``m_axis_tvalid`` and every ``pfc_xoff`` bit are low.
+accesses get ``pslverr`` (section 8.1). While a reset is asserted the outputs
+of its domain hold the values given in section 2.
 
 A reset of the core domain alone returns the core and its configuration to
 reset values and discards every buffered frame. The upstream and MAC side must
-treat it as a link reset: a frame in progress on ingress must be restarted from
-its SOP, and each port's MAC FIFO must be flushed before software enables the
-port again. An APB access that is in flight when the core resets completes with
-``pslverr``. SCRATCH keeps its value, because it is in the APB domain.
+treat it as a link reset. A frame in progress on ingress must be restarted
+from its SOP, and each port's MAC FIFO must be flushed before the port is
+enabled again (section 5.2). An APB access that is in flight when the core
+resets completes with ``pslverr``. SCRATCH keeps its value, because it is in
+the APB domain.
 
 A reset of the APB domain alone leaves the core, its configuration and its
-traffic untouched, and clears SCRATCH. ``pready`` is low while ``presetn`` is
-asserted. A core access in flight when ``presetn`` is asserted is either
-completed or dropped in the core, and never repeated.
+traffic untouched, and clears SCRATCH. A core access in flight when
+``presetn`` is asserted is either completed or dropped in the core, and never
+repeated.
 
 An access whose setup phase falls in the first cycle after either reset ends
-completes. After a core reset, ID, STATUS and SCRATCH answer at once and a core
-access gets ``pslverr`` until STATUS.ready is set. After an APB reset that cut
-off an access, the first core access may wait for the cut-off access to finish
-in the core, so the bound of section 8.1 does not hold for it.
+completes. After an APB reset that cut off an access, the first core access
+may wait for the cut-off access to finish in the core, so the bound of section
+8.1 does not hold for it.
 
 10. Concurrent operations
 =========================
@@ -1193,7 +1257,8 @@ rather than repeated.
    * - Enqueue and pop of one queue in adjacent slots
      - The result of their issue order. A pop never returns a frame twice and
        an enqueued frame is never lost
-   * - Release and admission decision on one pool or queue count
+   * - Release and admission decision on one pool, pair count, E[p] or queue
+       count
      - Each is applied once. A decision may or may not see a release made in
        the window of section 4.1
    * - Release and beat or last-beat charge of one pool, pair count or queue
@@ -1202,6 +1267,10 @@ rather than repeated.
    * - Two express decisions for the last free entry of one port
      - Decisions are made one at a time, so the first reserves the entry and
        the second is dropped with reason 7
+   * - Express entry reserved by a decision and freed by an express frame
+       start of the same port in one cycle
+     - Both are applied. A decision may or may not see an entry freed in its
+       own slot
    * - Cell write and cell read of one buffer bank in one cycle
      - Never happens. The write goes to a bank that is not being read. When
        every free cell is in the bank being read, no cell is written in that
@@ -1220,8 +1289,9 @@ rather than repeated.
        then clamped to the new burst
    * - OVERHEAD write and a charge of its port
      - The charge uses the old or the new value
-   * - Hardware update and APB read of one statistic, pool or pair count,
-       credit count or bucket level
+   * - Hardware update and APB read of one read-only register (statistic,
+       counter, pool, pair, free-cell or credit count, bucket level) or of
+       HEADROOM_HWM
      - The read returns the value before or after the update. A statistic
        read low word first is consistent (section 8.8)
    * - LFSR write and the step of a decision
@@ -1233,15 +1303,18 @@ rather than repeated.
        count at that time
    * - CREDIT_ERR write and a credit error of the same port in one cycle
      - The bit is set
-   * - QCFG, LOSSLESS, pool limit, threshold, WRED or PORT_CTRL enable write
-       and a decision
+   * - QCFG, LOSSLESS, SHARED_LIMIT, EXPRESS_LIMIT, XOFF_THRESH, HEADROOM,
+       WRED or PORT_CTRL enable write and a decision
      - The write takes effect in one core cycle between the start of its
        APB access (``psel`` asserted) and its completion (``pready``).
        Decisions before that cycle use the old value and later ones the new
-       value, so only frames whose SOP beat is accepted from 8 ``clk`` cycles before
-       the access starts until it completes can see either. The lossless
-       classes must not be changed while lossless frames are buffered
-       (section 4.6)
+       value, so only frames whose SOP beat is accepted from 8 ``clk``
+       cycles before the access starts until it completes can see either.
+       LOSSLESS is further restricted by section 4.6
+   * - XOFF_THRESH or XON_THRESH write and the state of its pair
+     - The state is tested against the new value from the cycle in which
+       the write takes effect, so the write alone can assert or release
+       XOFF. ``pfc_xoff`` follows within the latency of section 4.5
    * - PORT_MAX_LEN or EXPRESS_MAX_LEN write and a frame being received
      - The frame keeps the limit taken at its SOP beat. The express tests of
        its decision use the values of section 4.7
@@ -1264,6 +1337,10 @@ rather than repeated.
        5.3)
    * - ``credit_return`` and a beat read on one port in one cycle
      - Both are applied
+   * - PORT_CTRL write that clears enable, and a frame start on its port
+     - A frame whose first cell read is granted before the access completes
+       may start, and then finishes (section 5.2). No frame starts after
+       the access completes
    * - PORT_CTRL write that sets enable, and traffic
      - The credit count is loaded with the limit in the cycle of the write.
        A return in that cycle or before it is ignored
