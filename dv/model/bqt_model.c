@@ -67,7 +67,6 @@
 #define XOFF_LAG         24
 #define XOFF_LATENCY     10
 #define XOFF_RING        64
-#define XOFF_BLIND       1000
 #define XOFF_BITS        (MAX_PORTS * 8)
 #define XEVENT_SIZE      (1 << 15)
 #define DEFER_SIZE       64
@@ -114,6 +113,8 @@ typedef struct frame {
   int           presented;
   int           reported;
   uint64_t      egress_sop;
+  int           limit_raced;
+  int           limit_alt;
 } frame_t;
 
 typedef struct {
@@ -340,7 +341,12 @@ static uint64_t   xoff_seen_cycle[XOFF_RING];
 static int        xoff_seen_valid[XOFF_RING];
 static int        xoff_started;
 static uint64_t   xoff_horizon;
+static uint64_t   xoff_blind_from;
 static uint64_t   xoff_blind_until;
+static int        xoff_window_used;
+static int        xoff_before_on[MAX_PAIRS];
+static int        xoff_before_off[MAX_PAIRS];
+static uint32_t   xoff_before_lossless;
 static int64_t    xoff_checked;
 static int64_t    xoff_asserted;
 static deferred_t deferred[DEFER_SIZE];
@@ -841,6 +847,7 @@ static regdesc_t decode(uint32_t addr)
 static uint64_t stat_value(int kind, int index);
 static uint64_t stat_possible(int kind, int index);
 static void     xoff_config_write(uint32_t addr);
+static void     xoff_config_end(uint32_t addr);
 static void     defer(int kind, int pair, int value, int low);
 static void     race_forget(uint32_t *store);
 static void     lfsr_race_read(uint32_t seen, int compare);
@@ -907,6 +914,7 @@ void bqt_model_write_end(int addr)
 {
   regdesc_t d = decode((uint32_t)addr);
 
+  xoff_config_end((uint32_t)addr);
   if (d.kind == REG_HWM) {
     defer(DEFER_ARM, d.stat_index, 0, 0);
   }
@@ -1094,27 +1102,59 @@ static void defer(int kind, int pair, int value, int low)
   d->low   = low;
 }
 
-// Threshold and class writes reach the core at an unknown point of the access
+// Threshold and class writes take effect in one core cycle of the access.
+// The pair states before the write use the values it replaced, those inside
+// it are unknown, and every value written during one window stays possible.
 static void xoff_config_write(uint32_t addr)
 {
   uint32_t off = addr & 0xFFFF;
   int      i;
 
   if (off != 0 && !(off >= 0x0100 && off < 0x0300 && (off & 0xC) != 0xC)) return;
-  if (xoff_blind_until < model_now) {
+  if (!xoff_window_used || xoff_blind_until < xoff_horizon) {
     for (i = 0; i < MAX_PAIRS; i++) {
+      xoff_before_on[i]  = (int)cfg.xoff_thresh[i];
+      xoff_before_off[i] = (int)cfg.xon_thresh[i];
       xpairs[i].old_xoff = (int)cfg.xoff_thresh[i];
       xpairs[i].old_xon  = (int)cfg.xon_thresh[i];
     }
+    xoff_before_lossless = cfg.lossless;
+    xoff_blind_from      = model_now;
+    xoff_window_used     = 1;
   }
-  xoff_blind_until = model_now + XOFF_BLIND;
+  for (i = 0; i < MAX_PAIRS; i++) {
+    if ((int)cfg.xoff_thresh[i] < xpairs[i].old_xoff) xpairs[i].old_xoff = (int)cfg.xoff_thresh[i];
+    if ((int)cfg.xon_thresh[i] > xpairs[i].old_xon) xpairs[i].old_xon = (int)cfg.xon_thresh[i];
+  }
+  xoff_blind_until = UINT64_MAX;
 }
 
-static int xoff_bit(int pair)
+// The access has completed, so the core holds the new value. One cycle is
+// added because the model's clock may trail the APB monitor by one.
+static void xoff_config_end(uint32_t addr)
 {
-  int c = pair % 2;
+  uint32_t off = addr & 0xFFFF;
 
-  return (pair / 2) * 8 + (int)((cfg.lossless >> (4 * c)) & 7);
+  if (((addr >> 16) & 0xF) != 0x1) return;
+  if (off != 0 && !(off >= 0x0100 && off < 0x0300 && (off & 0xC) != 0xC)) return;
+  if (xoff_window_used && xoff_blind_until == UINT64_MAX) xoff_blind_until = model_now + 1;
+}
+
+static int xoff_blind(uint64_t c)
+{
+  return xoff_window_used && c >= xoff_blind_from && c <= xoff_blind_until;
+}
+
+static int xoff_before(uint64_t c)
+{
+  return xoff_window_used && c < xoff_blind_from;
+}
+
+static int xoff_bit_at(uint64_t cycle, int pair)
+{
+  uint32_t classes = xoff_before(cycle) ? xoff_before_lossless : cfg.lossless;
+
+  return (pair / 2) * 8 + (int)((classes >> (4 * (pair % 2))) & 7);
 }
 
 static void xoff_step(uint64_t c)
@@ -1123,7 +1163,7 @@ static void xoff_step(uint64_t c)
   int early_shared[MAX_PAIRS];
   int early_headroom[MAX_PAIRS];
   int wanted[XOFF_BITS];
-  int blind = c <= xoff_blind_until;
+  int blind = xoff_blind(c);
   int i;
   int j;
   int p;
@@ -1182,8 +1222,8 @@ static void xoff_step(uint64_t c)
   // Pair states, assertion counts and high-water marks
   for (i = 0; i < 2 * num_ports; i++) {
     xpair_t *x          = &xpairs[i];
-    int      on         = (int)cfg.xoff_thresh[i];
-    int      off        = (int)cfg.xon_thresh[i];
+    int      on         = xoff_before(c) ? xoff_before_on[i] : (int)cfg.xoff_thresh[i];
+    int      off        = xoff_before(c) ? xoff_before_off[i] : (int)cfg.xon_thresh[i];
     int      high_sh    = x->shared + possible[i];
     int      high_hr    = x->headroom + possible[i];
     int      low_sh     = x->shared - early_shared[i];
@@ -1233,7 +1273,7 @@ static void xoff_step(uint64_t c)
   // Output bits, either pair of a shared priority asserting it
   for (i = 0; i < XOFF_BITS; i++) wanted[i] = 0;
   for (i = 0; i < 2 * num_ports; i++) {
-    int b = xoff_bit(i);
+    int b = xoff_bit_at(c, i);
     if (xpairs[i].must == 1) {
       wanted[b] = 1;
     } else if (xpairs[i].must < 0 && wanted[b] != 1) {
@@ -1317,6 +1357,8 @@ static void xoff_clear(void)
   deferred_len      = 0;
   xoff_started      = 0;
   xoff_blind_until  = 0;
+  xoff_blind_from   = 0;
+  xoff_window_used  = 0;
   lossless_buffered = 0;
 }
 
@@ -1850,11 +1892,99 @@ static int race_profile_possible(const frame_t *f, int profile)
 }
 
 // The registers that judge reads for a frame and that may be raced
+// ============================================================================
+// Class, weight, port enable and length limit writes racing decisions
+// ============================================================================
+
+static int race_store_more(const uint32_t *store)
+{
+  return store == &cfg.lossless ||
+         (store >= &cfg.wred_weight[0] && store < &cfg.wred_weight[WRED_PROFILES]) ||
+         (store >= &cfg.port_ctrl[0] && store < &cfg.port_ctrl[MAX_PORTS]) ||
+         (store >= &cfg.port_max_len[0] && store < &cfg.port_max_len[MAX_PORTS]);
+}
+
+// A class write touches frames of every priority it names before or after.
+// A length limit never changes a decision, because the test keeps the cell
+// count of both limits equal, and is followed at egress instead.
+static int race_touches_more(const race_t *r, const frame_t *f)
+{
+  int c;
+
+  if (r->store == &cfg.lossless) {
+    if (f->express || f->qid >= MAX_QUEUES) return 0;
+    for (c = 0; c < 2; c++) {
+      uint32_t before = (r->before >> (4 * c)) & 0xF;
+      uint32_t after  = (r->after >> (4 * c)) & 0xF;
+      if ((before & 0x8) && (int)(before & 7) == f->prio) return 1;
+      if ((after & 0x8) && (int)(after & 7) == f->prio) return 1;
+    }
+    return 0;
+  }
+  if (r->store >= &cfg.wred_weight[0] && r->store < &cfg.wred_weight[WRED_PROFILES]) {
+    if (f->express || f->qid >= MAX_QUEUES) return 0;
+    return race_profile_possible(f, (int)(r->store - &cfg.wred_weight[0]));
+  }
+  if (r->store >= &cfg.port_ctrl[0] && r->store < &cfg.port_ctrl[MAX_PORTS]) {
+    return f->express && f->qid - MAX_QUEUES == (int)(r->store - &cfg.port_ctrl[0]);
+  }
+  return 0;
+}
+
+static int64_t limit_raced_frames;
+static int64_t limit_alt_frames;
+
+long long bqt_model_limit_race_frames(int alternative)
+{
+  return alternative ? limit_alt_frames : limit_raced_frames;
+}
+
+// A frame whose SOP falls inside a PORT_MAX_LEN write may keep either limit
+static void limit_race_note(frame_t *f)
+{
+  int i;
+
+  if (f->express || f->in_port >= num_ports) return;
+  for (i = 0; i < race_len; i++) {
+    const race_t *r = &races[i];
+    int           alt;
+    if (r->store != &cfg.port_max_len[f->in_port]) continue;
+    if (f->sop_cycle < r->start || (r->ended && f->sop_cycle > r->end)) continue;
+    alt = r->before > JUMBO ? JUMBO : (int)r->before;
+    if (alt == f->limit) continue;
+    if ((alt + 63) / 64 != f->kept) {
+      fail("frame %llu: racing PORT_MAX_LEN values %d and %d keep different cell counts, which the "
+           "model does not follow", (unsigned long long)f->seq, alt, f->limit);
+      return;
+    }
+    f->limit_raced = 1;
+    f->limit_alt   = alt;
+  }
+}
+
+// The last beat on egress shows which limit a cut frame kept. Frames must be
+// longer than both limits or no longer than either, so that both cut alike.
+static void limit_race_resolve(frame_t *f, int beat, uint64_t keep)
+{
+  int alt_bytes;
+
+  if (!f->limit_raced || beat != f->cells - 1) return;
+  if (f->error && f->cells == f->kept) limit_raced_frames++;
+  alt_bytes = f->limit_alt - 64 * (f->kept - 1);
+  if (keep == (alt_bytes >= 64 ? ~0ull : (1ull << alt_bytes) - 1)) {
+    f->limit      = f->limit_alt;
+    f->last_bytes = alt_bytes;
+    limit_alt_frames++;
+  }
+  f->limit_raced = 0;
+}
+
 static int race_touches(const race_t *r, const frame_t *f)
 {
   int pair = race_pair(f);
   int slot = race_wred_slot(r->store);
 
+  if (race_touches_more(r, f)) return 1;
   if (r->store == &cfg.shared_limit) return 1;
   if (pair >= 0 && (r->store == &cfg.xoff_thresh[pair] || r->store == &cfg.headroom[pair])) return 1;
   if (f->express || f->qid >= MAX_QUEUES) return 0;
@@ -1871,7 +2001,7 @@ static int race_store_known(const uint32_t *store)
          (store >= &cfg.qcfg[0] && store < &cfg.qcfg[MAX_QUEUES]) ||
          (store >= &cfg.xoff_thresh[0] && store < &cfg.xoff_thresh[MAX_PAIRS]) ||
          (store >= &cfg.headroom[0] && store < &cfg.headroom[MAX_PAIRS]) ||
-         race_wred_slot(store) >= 0;
+         race_wred_slot(store) >= 0 || race_store_more(store);
 }
 
 static void race_forget(uint32_t *store)
@@ -1987,6 +2117,7 @@ void bqt_model_race_end(int addr, long long cycle)
   regdesc_t d = decode((uint32_t)addr);
   int       i;
 
+  xoff_config_end((uint32_t)addr);
   for (i = race_len - 1; i >= 0; i--) {
     if (races[i].store == d.store && !races[i].ended) {
       races[i].end   = (uint64_t)cycle;
@@ -2545,6 +2676,7 @@ int bqt_model_in_beat(long long cycle, const svBitVecVal *data, long long keep, 
     }
     f->kept = (f->limit + 63) / 64;
     if (f->kept == 0) f->kept = 1;
+    limit_race_note(f);
     f->data       = (uint8_t *)calloc((size_t)(f->kept + 1) * 64, 1);
     f->beat_cycle = (uint64_t *)calloc((size_t)f->kept, sizeof(uint64_t));
     ingress_frame = f;
@@ -2822,7 +2954,9 @@ int bqt_model_out_beat(long long cycle, int port, const svBitVecVal *data, long 
   f = e->frame;
   if (f && !e->skip) {
     int      beat = e->beat;
-    uint64_t want = expected_keep(f, beat);
+    uint64_t want;
+    limit_race_resolve(f, beat, k);
+    want = expected_keep(f, beat);
     int      i;
     int      bad  = 0;
     for (i = 0; i < 64; i++) {

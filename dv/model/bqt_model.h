@@ -123,6 +123,12 @@ void      bqt_model_lfsr_race(int open);
 long long bqt_model_lfsr_race_checked(void);
 
 // ============================================================================
+// Length limit written while frames arrive
+// ============================================================================
+
+long long bqt_model_limit_race_frames(int alternative);
+
+// ============================================================================
 // Frame check sequence
 // ============================================================================
 
