@@ -896,6 +896,7 @@ module bqt_tb;
   `include "bqt_tb_cover.svh"
   `include "bqt_test_config_race.svh"
   `include "bqt_test_quantum_race.svh"
+  `include "bqt_test_overhead_race.svh"
 
   initial begin
     string path;
@@ -956,6 +957,7 @@ module bqt_tb;
       "express_share": fork test_express_share(); join
       "ingress_rate":  fork test_ingress_rate(); join
       "reset_sweep":   fork test_reset_sweep(); join
+      "overhead_race": fork test_overhead_race(); join
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
