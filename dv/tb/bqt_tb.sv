@@ -897,6 +897,7 @@ module bqt_tb;
   `include "bqt_test_config_race.svh"
   `include "bqt_test_quantum_race.svh"
   `include "bqt_test_overhead_race.svh"
+  `include "bqt_test_prio_map_race.svh"
 
   initial begin
     string path;
@@ -958,6 +959,7 @@ module bqt_tb;
       "ingress_rate":  fork test_ingress_rate(); join
       "reset_sweep":   fork test_reset_sweep(); join
       "overhead_race": fork test_overhead_race(); join
+      "prio_map_race": fork test_prio_map_race(); join
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
