@@ -898,6 +898,7 @@ module bqt_tb;
   `include "bqt_test_quantum_race.svh"
   `include "bqt_test_overhead_race.svh"
   `include "bqt_test_prio_map_race.svh"
+  `include "bqt_test_credit_read.svh"
 
   initial begin
     string path;
@@ -960,6 +961,7 @@ module bqt_tb;
       "reset_sweep":   fork test_reset_sweep(); join
       "overhead_race": fork test_overhead_race(); join
       "prio_map_race": fork test_prio_map_race(); join
+      "credit_read":   fork test_credit_read(); join
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
