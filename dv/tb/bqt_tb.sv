@@ -899,6 +899,7 @@ module bqt_tb;
   `include "bqt_test_overhead_race.svh"
   `include "bqt_test_prio_map_race.svh"
   `include "bqt_test_credit_read.svh"
+  `include "bqt_test_adm_race.svh"
 
   initial begin
     string path;
@@ -962,6 +963,7 @@ module bqt_tb;
       "overhead_race": fork test_overhead_race(); join
       "prio_map_race": fork test_prio_map_race(); join
       "credit_read":   fork test_credit_read(); join
+      "adm_race":      fork test_adm_race(); join
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
