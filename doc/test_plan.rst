@@ -566,17 +566,38 @@ review have no test that runs today, or a check weaker than the case needs.
 
    * - Case
      - Status
-   * - LOSSLESS, PORT_MAX_LEN, the other WRED fields and PORT_CTRL enable
-       written against decisions, and length-limit writes during a frame
-     - Not raced. ``top_config_race_1`` races the other admission settings
-   * - OVERHEAD and PRIO_MAP writes under traffic
-     - Not tested
+   * - LOSSLESS written against decisions
+     - ``top_adm_race_1`` enables a class while frames of its priority are
+       decided. Disabling or moving a class is done at rest only, because
+       section 4.6 of the specification forbids it while lossless frames
+       are buffered
+   * - PORT_MAX_LEN written during a frame
+     - ``top_adm_race_1`` toggles between 1,000 and 1,010 bytes, two limits
+       of 16 cells, so that a frame inside the write differs only in its
+       last byte count. Limits of different cell counts are not raced
+   * - OVERHEAD written under traffic
+     - ``top_overhead_race_1`` checks the bytes charged to a service PIR
+       bucket and an express cap bucket after each write. A frame presented
+       before the access starts must be charged the old value and a frame
+       accepted after it completes the new one, which the specification
+       implies but does not state
+   * - PRIO_MAP written under traffic
+     - ``top_prio_map_race_1`` moves one backlogged queue between a paused
+       and an open priority. At most six of its frames may start after a
+       move into the paused priority (a full descriptor FIFO, the decision
+       in flight and a frame already started), a bound that the testbench
+       derives and the specification does not give
    * - Register writes aimed at one core cycle
      - ``top_reg_races_1`` sweeps each write over a range of cycles, but from
        the ports it cannot tell an error in the cycle of a clear from one in
        the cycle after it
    * - A credit return beside a beat read in one cycle
-     - No cover point counts the same-cycle case
+     - ``top_credit_read_1`` returns each beat's credit a fixed 1 to 8 cycles
+       after the beat, one port at a time, so that returns fall in every
+       phase against reads at most one every four cycles, and checks the
+       counts at rest, CREDIT_ERR and the MAC FIFO limit. The read cycle
+       cannot be seen from the ports and no cover point counts the
+       same-cycle case
    * - Scheduled and express charge of one port PIR bucket in one cycle
      - ``unit_shp`` drives both at random, but no cover point shows that the
        same-cycle case was hit
@@ -592,5 +613,6 @@ review have no test that runs today, or a check weaker than the case needs.
        and the mixed point of ``line_rate_large`` run alone as
        ``line_rate_mix16_alternate`` and ``line_rate_large_mixed``
    * - PRIO_MAP written while frames of a changed queue wait
-     - No test. The specification asks software to avoid it and states the
-       reorder
+     - ``top_prio_map_race_1`` moves a queue with waiting descriptors into a
+       paused priority, where no reorder can occur. The reorder case itself
+       has no test. The specification asks software to avoid it
