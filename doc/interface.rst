@@ -1288,7 +1288,9 @@ rather than repeated.
      - The new value applies from the node's next refresh, and the bucket is
        then clamped to the new burst
    * - OVERHEAD write and a charge of its port
-     - The charge uses the old or the new value
+     - The write takes effect in one core cycle between the start of its
+       APB access and its completion. Charges before that cycle use the old
+       value and later ones the new value
    * - Hardware update and APB read of one read-only register (statistic,
        counter, pool, pair, free-cell or credit count, bucket level) or of
        HEADROOM_HWM
@@ -1314,12 +1316,18 @@ rather than repeated.
    * - XOFF_THRESH or XON_THRESH write and the state of its pair
      - The state is tested against the new value from the cycle in which
        the write takes effect, so the write alone can assert or release
-       XOFF. ``pfc_xoff`` follows within the latency of section 4.5
+       XOFF. ``pfc_xoff`` follows within 10 cycles of that cycle, the
+       latency of section 4.5
    * - PORT_MAX_LEN or EXPRESS_MAX_LEN write and a frame being received
-     - The frame keeps the limit taken at its SOP beat. The express tests of
-       its decision use the values of section 4.7
+     - The write takes effect in one core cycle between the start of its
+       APB access and its completion. The frame keeps the limit taken at its
+       SOP beat. The express tests of its decision use the values of section
+       4.7
    * - Topology, quantum or PRIO_MAP write under traffic
-     - Decisions in flight may use the old value. No frame is lost or
+     - The write takes effect in one core cycle between the start of its
+       APB access and its completion. Decisions in flight in that cycle
+       (section 6.3) may use the old value, and descriptors already waiting
+       stay in the FIFO of the priority they were given. No frame is lost or
        duplicated
    * - PRIO_MAP write while a queue of the changed index has frames waiting in
        a port's descriptor FIFO
