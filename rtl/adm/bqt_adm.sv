@@ -108,8 +108,9 @@ module bqt_adm
   logic                                                    reserve_valid;
   logic      [   PORT_W-1:0]                               reserve_port;
 
-  logic                                                    charge_valid;
-  logic      [  CELLS_W-1:0]                               charge_cells;
+  logic                                                    charge_beat;
+  logic      [  CELLS_W-1:0]                               charge_cells_beat;
+  logic      [  CELLS_W-1:0]                               charge_cells_held;
   bqt_pool_e                                               charge_pool;
   logic                                                    charge_lossless;
   logic      [   PAIR_W-1:0]                               charge_pair;
@@ -206,8 +207,9 @@ module bqt_adm
       .result_lossless   (result_lossless),
       .result_pair       (result_pair),
       .result_xport      (result_xport),
-      .charge_valid      (charge_valid),
-      .charge_cells      (charge_cells),
+      .charge_beat       (charge_beat),
+      .charge_cells_beat (charge_cells_beat),
+      .charge_cells_held (charge_cells_held),
       .charge_pool       (charge_pool),
       .charge_lossless   (charge_lossless),
       .charge_pair       (charge_pair),
@@ -297,8 +299,9 @@ module bqt_adm
   ) u_pools (
       .clk              (clk),
       .rst_n            (rst_n),
-      .charge_valid     (charge_valid),
-      .charge_cells     (charge_cells),
+      .charge_beat      (charge_beat),
+      .charge_cells_beat(charge_cells_beat),
+      .charge_cells_held(charge_cells_held),
       .charge_pool      (charge_pool),
       .charge_lossless  (charge_lossless),
       .charge_pair      (charge_pair),

@@ -65,8 +65,9 @@ module bqt_adm_ingress
     input logic      [PORT_W-1:0] result_xport,
 
     // Pool charges
-    output logic                    charge_valid,
-    output logic      [CELLS_W-1:0] charge_cells,
+    output logic                    charge_beat,
+    output logic      [CELLS_W-1:0] charge_cells_beat,
+    output logic      [CELLS_W-1:0] charge_cells_held,
     output bqt_pool_e               charge_pool,
     output logic                    charge_lossless,
     output logic      [ PAIR_W-1:0] charge_pair,
@@ -299,6 +300,9 @@ module bqt_adm_ingress
   // Beats that arrive before their frame's decision are charged together in
   // the cycle the decision comes back, later beats one at a time. Both come
   // from flops, because the next decision two cycles later must see them.
+  // Whether the beat in the input register is charged is known late, so the
+  // cell counts with and without it leave separately and the pools select
+  // after their threshold adds.
   logic                    frame_charging_q;
   bqt_pool_e               frame_pool_q;
   logic                    frame_lossless_q;
@@ -347,8 +351,9 @@ module bqt_adm_ingress
   assign bulk_beat = in_valid_q && !in_sop_q && kept_q && (frame_tag_q == result_tag);
   assign beat_charge = in_valid_q && !in_sop_q && kept_q && frame_charging_q;
 
-  assign charge_valid = bulk_charge || beat_charge;
-  assign charge_cells = !bulk_charge ? CELLS_W'(1) : bulk_beat ? bulk_more_q : bulk_cells_q;
+  assign charge_beat = bulk_charge ? bulk_beat : beat_charge;
+  assign charge_cells_beat = bulk_charge ? bulk_more_q : CELLS_W'(1);
+  assign charge_cells_held = bulk_charge ? bulk_cells_q : '0;
   assign charge_pool = bulk_charge ? result_pool : frame_pool_q;
   assign charge_lossless = bulk_charge ? result_lossless : frame_lossless_q;
   assign charge_pair = bulk_charge ? result_pair : frame_pair_q;

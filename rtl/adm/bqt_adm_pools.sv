@@ -16,8 +16,9 @@ module bqt_adm_pools
     input logic rst_n,
 
     // Charges per accepted beat
-    input logic                    charge_valid,
-    input logic      [CELLS_W-1:0] charge_cells,
+    input logic                    charge_beat,
+    input logic      [CELLS_W-1:0] charge_cells_beat,
+    input logic      [CELLS_W-1:0] charge_cells_held,
     input bqt_pool_e               charge_pool,
     input logic                    charge_lossless,
     input logic      [ PAIR_W-1:0] charge_pair,
@@ -76,15 +77,19 @@ module bqt_adm_pools
     return hit ? wide_t'(cells) : '0;
   endfunction
 
+  logic [CELLS_W-1:0] charge_cells;
+
+  assign charge_cells = charge_beat ? charge_cells_beat : charge_cells_held;
+
   wide_t shared_add, shared_sub;
   wide_t headroom_add, headroom_sub;
   wide_t express_add, express_sub;
 
-  assign shared_add   = amount(charge_valid && (charge_pool == POOL_SHARED), charge_cells);
+  assign shared_add   = amount(charge_pool == POOL_SHARED, charge_cells);
   assign shared_sub   = amount(release_valid && (release_pool == POOL_SHARED), release_cells);
-  assign headroom_add = amount(charge_valid && (charge_pool == POOL_HEADROOM), charge_cells);
+  assign headroom_add = amount(charge_pool == POOL_HEADROOM, charge_cells);
   assign headroom_sub = amount(release_valid && (release_pool == POOL_HEADROOM), release_cells);
-  assign express_add  = amount(charge_valid && (charge_pool == POOL_EXPRESS), charge_cells);
+  assign express_add  = amount(charge_pool == POOL_EXPRESS, charge_cells);
   assign express_sub  = amount(release_valid && (release_pool == POOL_EXPRESS), release_cells);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -148,42 +153,73 @@ module bqt_adm_pools
   // the lossless classes, stops at zero. A negative sum also reads as below
   // every threshold, which matches the count of zero except for an XOFF
   // threshold of zero, tested apart.
+  function automatic logic xoff_step(logic state, wide_t to_xoff, wide_t to_xon, wide_t to_empty,
+                                     logic zero_xoff, wide_t shared_delta,
+                                     wide_t headroom_delta);
+    wide_t above_xoff;
+    wide_t above_xon;
+    wide_t above_empty;
+    logic  reach_xoff;
+    logic  within_xon;
+    logic  headroom_busy;
+
+    above_xoff = to_xoff + shared_delta;
+    above_xon = to_xon + shared_delta;
+    above_empty = to_empty + headroom_delta;
+    reach_xoff = !above_xoff[WIDE_W-1] || zero_xoff;
+    within_xon = above_xon[WIDE_W-1];
+    headroom_busy = !above_empty[WIDE_W-1];
+
+    if (state) return !(within_xon && !headroom_busy);
+    return reach_xoff || headroom_busy;
+  endfunction
+
+  // Both outcomes of the late beat charge are tested and the beat selects
+  // between them, which keeps its decode off the threshold adds.
   always_comb begin
     for (int i = 0; i < PAIRS; i++) begin
-      wide_t shared_delta;
-      wide_t headroom_delta;
+      wide_t shared_release;
+      wide_t headroom_release;
+      wide_t shared_held;
+      wide_t shared_beat;
+      wide_t headroom_held;
+      wide_t headroom_beat;
       wide_t shared_sum;
       wide_t headroom_sum;
-      wide_t above_xoff;
-      wide_t above_xon;
-      wide_t above_empty;
+      wide_t to_xoff;
+      wide_t to_xon;
+      wide_t to_empty;
+      logic  zero_xoff;
       logic  charge_hit;
       logic  release_hit;
-      logic  reach_xoff;
-      logic  within_xon;
-      logic  headroom_busy;
+      logic  shared_hit;
+      logic  headroom_hit;
 
-      charge_hit = charge_valid && charge_lossless && (charge_pair == PAIR_W'(i));
+      charge_hit = charge_lossless && (charge_pair == PAIR_W'(i));
       release_hit = release_valid && release_lossless && (release_pair == PAIR_W'(i));
-      shared_delta = amount(charge_hit && (charge_pool == POOL_SHARED), charge_cells) -
-          amount(release_hit && (release_pool == POOL_SHARED), release_cells);
-      headroom_delta = amount(charge_hit && (charge_pool == POOL_HEADROOM), charge_cells) -
-          amount(release_hit && (release_pool == POOL_HEADROOM), release_cells);
+      shared_hit = charge_hit && (charge_pool == POOL_SHARED);
+      headroom_hit = charge_hit && (charge_pool == POOL_HEADROOM);
+      shared_release = amount(release_hit && (release_pool == POOL_SHARED), release_cells);
+      headroom_release = amount(release_hit && (release_pool == POOL_HEADROOM), release_cells);
 
-      shared_sum = wide_t'(pair_shared_q[i]) + shared_delta;
-      headroom_sum = wide_t'(pair_headroom_q[i]) + headroom_delta;
+      shared_held = amount(shared_hit, charge_cells_held) - shared_release;
+      shared_beat = amount(shared_hit, charge_cells_beat) - shared_release;
+      headroom_held = amount(headroom_hit, charge_cells_held) - headroom_release;
+      headroom_beat = amount(headroom_hit, charge_cells_beat) - headroom_release;
+
+      shared_sum = wide_t'(pair_shared_q[i]) + (charge_beat ? shared_beat : shared_held);
+      headroom_sum = wide_t'(pair_headroom_q[i]) + (charge_beat ? headroom_beat : headroom_held);
       pair_shared_next[i] = shared_sum[WIDE_W-1] ? '0 : shared_sum[COUNT_W-1:0];
       pair_headroom_next[i] = headroom_sum[WIDE_W-1] ? '0 : headroom_sum[COUNT_W-1:0];
 
-      above_xoff = distance(pair_shared_q[i], xoff_thresh[i]) + shared_delta;
-      above_xon = distance(pair_shared_q[i], xon_thresh[i]) - 1'b1 + shared_delta;
-      above_empty = distance(pair_headroom_q[i], '0) - 1'b1 + headroom_delta;
-      reach_xoff = !above_xoff[WIDE_W-1] || (xoff_thresh[i] == '0);
-      within_xon = above_xon[WIDE_W-1];
-      headroom_busy = !above_empty[WIDE_W-1];
+      to_xoff = distance(pair_shared_q[i], xoff_thresh[i]);
+      to_xon = distance(pair_shared_q[i], xon_thresh[i]) - 1'b1;
+      to_empty = distance(pair_headroom_q[i], '0) - 1'b1;
+      zero_xoff = xoff_thresh[i] == '0;
 
-      if (xoff_q[i]) xoff_next[i] = !(within_xon && !headroom_busy);
-      else xoff_next[i] = reach_xoff || headroom_busy;
+      xoff_next[i] = charge_beat ?
+          xoff_step(xoff_q[i], to_xoff, to_xon, to_empty, zero_xoff, shared_beat, headroom_beat) :
+          xoff_step(xoff_q[i], to_xoff, to_xon, to_empty, zero_xoff, shared_held, headroom_held);
     end
   end
 
@@ -360,7 +396,7 @@ module bqt_adm_pools
   cover property (@(posedge clk) disable iff (!rst_n) (~pair_xoff & $past(pair_xoff)) != '0);
 
   bqt_adm_cov_charge_and_release :
-  cover property (@(posedge clk) disable iff (!rst_n) charge_valid && release_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) charge_cells != '0 && release_valid);
 `endif
 
 endmodule
