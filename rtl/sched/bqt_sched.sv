@@ -109,6 +109,7 @@ module bqt_sched
   service_state_t                                    service_state_wdata;
   service_state_t                                    service_state_wmask;
   site_ptr_update_t                                  site_ptr_update;
+  service_turn_t                                     service_turn;
   logic                                              done_valid;
   logic             [     PORT_W-1:0]                done_port;
 
@@ -252,6 +253,7 @@ module bqt_sched
       .service_pir_ok    (service_pir_ok),
       .pfc_pause         (pfc_pause),
       .prio_map          (prio_map),
+      .service_turn      (service_turn),
       .service_read      (service_read),
       .service_read_index(service_read_index),
       .service_dec       (service_dec),
@@ -319,6 +321,7 @@ module bqt_sched
       .service_state_wdata(service_state_wdata),
       .service_state_wmask(service_state_wmask),
       .site_ptr_update    (site_ptr_update),
+      .service_turn       (service_turn),
       .done_valid         (done_valid),
       .done_port          (done_port)
   );

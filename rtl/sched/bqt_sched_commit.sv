@@ -44,6 +44,7 @@ module bqt_sched_commit
     output service_state_t                   service_state_wdata,
     output service_state_t                   service_state_wmask,
     output site_ptr_update_t                 site_ptr_update,
+    output service_turn_t                    service_turn,
     output logic                             done_valid,
     output logic             [   PORT_W-1:0] done_port
 );
@@ -131,15 +132,17 @@ module bqt_sched_commit
     logic                 site_found;
     logic [SITE_W-1:0]    site;
     logic                 site_committed;
+    logic                 site_out_of_turn;
     logic                 site_skip;
     logic                 site_charge;
     logic                 site_empty;
-    logic [QUANTUM_W-1:0] site_quantum;
+    site_cfg_t            site_cfg;
     logic [DEFICIT_W-1:0] site_deficit;
     site_state_t          site_state;
     logic                 alive;
     logic [SERVICE_W-1:0] service;
     logic                 service_committed;
+    logic                 service_out_of_turn;
     logic                 service_skip;
     logic                 service_charge;
     logic                 service_empty;
@@ -173,15 +176,17 @@ module bqt_sched_commit
     c1_dec.site_found        = queue_dec.site_found;
     c1_dec.site              = queue_dec.site;
     c1_dec.site_committed    = queue_dec.site_committed;
+    c1_dec.site_out_of_turn  = queue_dec.site_out_of_turn;
     c1_dec.site_skip         = queue_dec.valid && queue_dec.site_skip;
     c1_dec.site_charge       = commit && !queue_dec.site_committed;
     c1_dec.site_empty        = service_empty && !others_any;
-    c1_dec.site_quantum      = queue_dec.site_quantum;
+    c1_dec.site_cfg          = queue_dec.site_cfg;
     c1_dec.site_deficit      = queue_dec.site_state.deficit;
     c1_dec.site_state        = queue_dec.site_state;
     c1_dec.alive             = alive;
     c1_dec.service           = queue_dec.service;
     c1_dec.service_committed = queue_dec.service_committed;
+    c1_dec.service_out_of_turn = queue_dec.service_out_of_turn;
     c1_dec.service_skip      = queue_dec.service_skip;
     c1_dec.service_charge    = commit && !queue_dec.service_committed;
     c1_dec.service_empty     = service_empty;
@@ -257,7 +262,7 @@ module bqt_sched_commit
     site_turn_end = c2_dec.site_skip ||
         (c2_dec.site_charge && !deficit_positive(c2_dec.site_deficit)) ||
         (c2_dec.commit && c2_dec.site_empty);
-    site_deficit = site_turn_end ? deficit_next_turn(c2_dec.site_deficit, c2_dec.site_quantum) :
+    site_deficit = site_turn_end ? deficit_next_turn(c2_dec.site_deficit, c2_dec.site_cfg.quantum) :
         c2_dec.site_deficit;
 
     service_turn_end = c2_dec.service_skip ||
@@ -284,7 +289,9 @@ module bqt_sched_commit
     if (c2_dec.commit && c2_dec.service_committed) begin
       service_committed_ptr = c2_dec.service + 1'b1;
     end
-    if (c2_dec.service_skip || (c2_dec.service_charge && service_turn_end)) begin
+    if (c2_dec.service_out_of_turn) begin
+      service_excess_ptr = c2_dec.site_state.excess_ptr;
+    end else if (c2_dec.service_skip || (c2_dec.service_charge && service_turn_end)) begin
       service_excess_ptr = c2_dec.service + 1'b1;
     end else if (c2_dec.service_charge) begin
       service_excess_ptr = c2_dec.service;
@@ -321,10 +328,25 @@ module bqt_sched_commit
 
     site_ptr_update.valid         = c2_dec.valid && c2_dec.site_found;
     site_ptr_update.port          = c2_dec.port;
+    site_ptr_update.site          = c2_dec.site;
     site_ptr_update.committed_we  = c2_dec.commit && c2_dec.site_committed;
     site_ptr_update.committed_ptr = c2_dec.site + 1'b1;
-    site_ptr_update.excess_we     = c2_dec.site_skip || c2_dec.site_charge;
+    site_ptr_update.excess_we     = (c2_dec.site_skip || c2_dec.site_charge) &&
+        !c2_dec.site_out_of_turn;
     site_ptr_update.excess_ptr    = site_turn_end ? c2_dec.site + 1'b1 : c2_dec.site;
+    site_ptr_update.turn_end      = site_turn_end;
+    site_ptr_update.out_of_turn   = c2_dec.site_out_of_turn;
+    site_ptr_update.empty         = c2_dec.commit && c2_dec.site_empty;
+
+    service_turn.pass             = c2_dec.valid && c2_dec.alive && !c2_dec.service_out_of_turn &&
+        (c2_dec.service_skip || c2_dec.service_charge);
+    service_turn.from             = c2_dec.site_state.excess_ptr;
+    service_turn.first            = c2_dec.site_cfg.first;
+    service_turn.last             = c2_dec.site_cfg.last;
+    service_turn.turn_end         = c2_dec.valid && c2_dec.alive && service_turn_end;
+    service_turn.out_of_turn      = c2_dec.service_out_of_turn;
+    service_turn.empty            = c2_dec.valid && c2_dec.commit && c2_dec.service_empty;
+    service_turn.service          = c2_dec.service;
 
     done_valid                    = c2_dec.valid;
     done_port                     = c2_dec.port;

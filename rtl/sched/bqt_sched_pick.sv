@@ -15,6 +15,7 @@ module bqt_sched_pick #(
     // Candidates, searched every cycle
     input logic [COUNT-1:0] committed,
     input logic [COUNT-1:0] eligible,
+    input logic [COUNT-1:0] waiting,
     input logic [INDEX_W-1:0] committed_ptr,
     input logic [INDEX_W-1:0] excess_ptr,
     input logic [COUNT-1:0][DATA_W-1:0] data,
@@ -22,9 +23,12 @@ module bqt_sched_pick #(
     // Result one cycle later
     output logic               committed_found,
     output logic [INDEX_W-1:0] committed_index,
+    output logic               waiting_found,
+    output logic [INDEX_W-1:0] waiting_index,
     output logic               excess_found,
     output logic [INDEX_W-1:0] excess_index,
     output logic [ DATA_W-1:0] committed_data,
+    output logic [ DATA_W-1:0] waiting_data,
     output logic [ DATA_W-1:0] excess_data
 );
 
@@ -45,16 +49,19 @@ module bqt_sched_pick #(
   // Level 1 group results
   // ==========================================================================
 
-  // Each group also registers the data of its two winners, so that the
+  // Each group also registers the data of its three winners, so that the
   // second level selects among groups only and no full-width select follows
   // the pick.
   logic   [ SLOTS-1:0]             committed_slots;
   logic   [ SLOTS-1:0]             eligible_slots;
+  logic   [ SLOTS-1:0]             waiting_slots;
   logic   [ SLOTS-1:0][DATA_W-1:0] data_slots;
   logic   [ SLOTS-1:0]             committed_from;
   logic   [ SLOTS-1:0]             excess_from;
   group_t [GROUPS-1:0]             committed_group_d;
   group_t [GROUPS-1:0]             committed_group_q;
+  group_t [GROUPS-1:0]             waiting_group_d;
+  group_t [GROUPS-1:0]             waiting_group_q;
   group_t [GROUPS-1:0]             excess_group_d;
   group_t [GROUPS-1:0]             excess_group_q;
 
@@ -81,6 +88,7 @@ module bqt_sched_pick #(
   always_comb begin
     committed_slots = SLOTS'(committed);
     eligible_slots  = SLOTS'(eligible);
+    waiting_slots   = SLOTS'(eligible & waiting);
     data_slots      = '0;
     for (int unsigned i = 0; i < COUNT; i++) begin
       data_slots[i] = data[i];
@@ -92,6 +100,8 @@ module bqt_sched_pick #(
     for (int unsigned g = 0; g < GROUPS; g++) begin
       committed_group_d[g] = scan_group(committed_slots[g*GROUP+:GROUP],
                                         committed_from[g*GROUP+:GROUP], data_slots[g*GROUP+:GROUP]);
+      waiting_group_d[g] = scan_group(waiting_slots[g*GROUP+:GROUP], excess_from[g*GROUP+:GROUP],
+                                      data_slots[g*GROUP+:GROUP]);
       excess_group_d[g] = scan_group(eligible_slots[g*GROUP+:GROUP], excess_from[g*GROUP+:GROUP],
                                      data_slots[g*GROUP+:GROUP]);
     end
@@ -100,9 +110,11 @@ module bqt_sched_pick #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       committed_group_q <= '0;
+      waiting_group_q   <= '0;
       excess_group_q    <= '0;
     end else begin
       committed_group_q <= committed_group_d;
+      waiting_group_q   <= waiting_group_d;
       excess_group_q    <= excess_group_d;
     end
   end
@@ -142,6 +154,7 @@ module bqt_sched_pick #(
   endfunction
 
   assign {committed_found, committed_index, committed_data} = pick_group(committed_group_q);
+  assign {waiting_found, waiting_index, waiting_data}       = pick_group(waiting_group_q);
   assign {excess_found, excess_index, excess_data}          = pick_group(excess_group_q);
 
   // ==========================================================================
@@ -159,13 +172,15 @@ module bqt_sched_pick #(
   bqt_sched_pick_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (committed_found -> 32'(committed_index) < COUNT) &&
+                   (waiting_found -> 32'(waiting_index) < COUNT) &&
                    (excess_found -> 32'(excess_index) < COUNT))
   else $error("pick outside the candidate range");
 
   // Callers pass committed candidates as a subset of the eligible ones
   bqt_sched_pick_committed_subset :
-  assert property (@(posedge clk) disable iff (!rst_n) committed_found |-> excess_found)
-  else $error("committed candidate without an eligible one");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (committed_found || waiting_found) |-> excess_found)
+  else $error("committed or waiting candidate without an eligible one");
 `endif
 
 endmodule

@@ -97,6 +97,7 @@ package bqt_sched_pkg;
     logic                 found;
     logic [SITE_W-1:0]    site;
     logic                 committed;
+    logic                 out_of_turn;
   } site_dec_t;
 
   // Service picked, present in Q
@@ -108,12 +109,14 @@ package bqt_sched_pkg;
     logic                  site_found;
     logic [SITE_W-1:0]     site;
     logic                  site_committed;
+    logic                  site_out_of_turn;
     logic                  site_skip;
     site_cfg_t             site_cfg;
     site_state_t           site_state;
     logic                  found;
     logic [SERVICE_W-1:0]  service;
     logic                  committed;
+    logic                  out_of_turn;
     logic                  miss;
     logic [SVC_QUEUES-1:0] queues;
   } service_dec_t;
@@ -126,12 +129,14 @@ package bqt_sched_pkg;
     logic                  site_found;
     logic [SITE_W-1:0]     site;
     logic                  site_committed;
+    logic                  site_out_of_turn;
     logic                  site_skip;
-    logic [QUANTUM_W-1:0]  site_quantum;
+    site_cfg_t             site_cfg;
     site_state_t           site_state;
     logic                  service_found;
     logic [SERVICE_W-1:0]  service;
     logic                  service_committed;
+    logic                  service_out_of_turn;
     logic                  service_skip;
     logic [QUANTUM_W-1:0]  service_quantum;
     logic [DEFICIT_W-1:0]  service_deficit;
@@ -149,15 +154,33 @@ package bqt_sched_pkg;
     logic                  more;
   } queue_dec_t;
 
-  // Port-level site pointers, written at commit
+  // Port-level site pointers and site turns, written at commit. The excess
+  // pointer passes over the sites from its old value up to the site.
   typedef struct packed {
     logic              valid;
     logic [PORT_W-1:0] port;
+    logic [SITE_W-1:0] site;
     logic              committed_we;
     logic [SITE_W-1:0] committed_ptr;
     logic              excess_we;
     logic [SITE_W-1:0] excess_ptr;
+    logic              turn_end;
+    logic              out_of_turn;
+    logic              empty;
   } site_ptr_update_t;
+
+  // Service turns at commit. The excess pointer of the site passes over the
+  // services from its old value up to the service.
+  typedef struct packed {
+    logic                 pass;
+    logic [SERVICE_W-1:0] from;
+    logic [SERVICE_W-1:0] first;
+    logic [SERVICE_W-1:0] last;
+    logic                 turn_end;
+    logic                 out_of_turn;
+    logic                 empty;
+    logic [SERVICE_W-1:0] service;
+  } service_turn_t;
 
   // Site work vector rewritten at commit
   typedef struct packed {

@@ -119,12 +119,14 @@ module bqt_sched_queue
       queue_dec.site_found <= service_dec.site_found;
       queue_dec.site <= service_dec.site;
       queue_dec.site_committed <= service_dec.site_committed;
+      queue_dec.site_out_of_turn <= service_dec.site_out_of_turn;
       queue_dec.site_skip <= service_dec.site_skip;
-      queue_dec.site_quantum <= service_dec.site_cfg.quantum;
+      queue_dec.site_cfg <= service_dec.site_cfg;
       queue_dec.site_state <= service_dec.site_state;
       queue_dec.service_found <= service_dec.found;
       queue_dec.service <= service_dec.service;
       queue_dec.service_committed <= service_dec.committed;
+      queue_dec.service_out_of_turn <= service_dec.out_of_turn;
       queue_dec.service_skip <= service_skip;
       queue_dec.service_quantum <= cfg.quantum;
       queue_dec.service_deficit <= state.deficit;

@@ -24,6 +24,9 @@ module bqt_sched_service
     input logic [      CFG.ports-1:0][NUM_PRIOS-1:0] pfc_pause,
     input logic [     SVC_QUEUES-1:0][   PRIO_W-1:0] prio_map,
 
+    // Service turns from the commit
+    input service_turn_t service_turn,
+
     // Service table read in V2 and the result in Q
     output logic                         service_read,
     output logic         [SERVICE_W-1:0] service_read_index,
@@ -40,6 +43,62 @@ module bqt_sched_service
   localparam int unsigned GROUPS = (CFG.services + GROUP - 1) / GROUP;
 
   // ==========================================================================
+  // Services waiting out of turn
+  // ==========================================================================
+
+  // A service with work and a negative PIR bucket that the excess pointer of
+  // its site passes over is owed a turn, up to two, which it may take ahead
+  // of the pointer. The marks are made a cycle after the commit, which is
+  // still before the next V1 of the port.
+  service_turn_t                    turn_q;
+  logic          [CFG.services-1:0] passed;
+  logic          [CFG.services-1:0] waiting;
+  logic          [CFG.services-1:0] spare;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_q <= '0;
+    end else begin
+      turn_q <= service_turn;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned v = 0; v < CFG.services; v++) begin
+      logic after_from;
+      logic before_to;
+      after_from = SERVICE_W'(v) >= turn_q.from;
+      before_to  = SERVICE_W'(v) < turn_q.service;
+      passed[v]  = turn_q.pass && SERVICE_W'(v) >= turn_q.first && SERVICE_W'(v) <= turn_q.last &&
+          ((turn_q.service < turn_q.from) ? (after_from || before_to) :
+           (after_from && before_to)) &&
+          nonempty[v*SVC_QUEUES+:SVC_QUEUES] != '0 && !service_pir_ok[v];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting <= '0;
+      spare   <= '0;
+    end else begin
+      for (int unsigned v = 0; v < CFG.services; v++) begin
+        if (passed[v]) begin
+          waiting[v] <= 1'b1;
+          spare[v]   <= waiting[v];
+        end else if (turn_q.service == SERVICE_W'(v)) begin
+          if (turn_q.empty) begin
+            waiting[v] <= 1'b0;
+            spare[v]   <= 1'b0;
+          end else if (turn_q.turn_end && turn_q.out_of_turn) begin
+            waiting[v] <= spare[v];
+            spare[v]   <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // V1 eligible services of the site
   // ==========================================================================
 
@@ -51,8 +110,10 @@ module bqt_sched_service
   logic        [CFG.services-1:0] eligible;
   logic        [CFG.services-1:0] committed;
 
-  // Table data is forced to zero when no site was read, so that the search
-  // never sees the unknown contents of an idle read port.
+  // The range compares take the table data as read and the search is gated
+  // by the read's valid after them, which keeps a gate off the path from the
+  // table. Only the registered copies are forced to zero when no site was
+  // read.
   always_comb begin
     site_valid = site_dec.valid && site_dec.found;
     cfg        = site_valid ? site_cfg : '0;
@@ -60,8 +121,9 @@ module bqt_sched_service
     skip       = site_valid && !site_dec.committed && !deficit_positive(state.deficit);
     queue_mask = prios_to_queues(~(pfc_pause[PIDX_W'(site_dec.port)] | site_dec.pause), prio_map);
     for (int unsigned v = 0; v < CFG.services; v++) begin
-      eligible[v] = SERVICE_W'(v) >= cfg.first && SERVICE_W'(v) <= cfg.last &&
-          service_pir_ok[v] && (nonempty[v*SVC_QUEUES+:SVC_QUEUES] & queue_mask) != '0;
+      eligible[v] = site_valid && SERVICE_W'(v) >= site_cfg.first &&
+          SERVICE_W'(v) <= site_cfg.last && service_pir_ok[v] &&
+          (nonempty[v*SVC_QUEUES+:SVC_QUEUES] & queue_mask) != '0;
     end
     committed = eligible & service_cir_ok;
   end
@@ -91,11 +153,15 @@ module bqt_sched_service
 
   logic                  committed_found;
   logic [ SERVICE_W-1:0] committed_index;
+  logic                  waiting_found;
+  logic [ SERVICE_W-1:0] waiting_index;
   logic                  excess_found;
   logic [ SERVICE_W-1:0] excess_index;
   logic                  v1_site;
   logic [SVC_QUEUES-1:0] committed_queues;
+  logic [SVC_QUEUES-1:0] waiting_queues;
   logic [SVC_QUEUES-1:0] excess_queues;
+  logic                  out_of_turn;
 
   bqt_sched_pick #(
       .COUNT  (CFG.services),
@@ -107,20 +173,28 @@ module bqt_sched_service
       .rst_n          (rst_n),
       .committed      (committed),
       .eligible       (eligible),
-      .committed_ptr  (state.committed_ptr),
-      .excess_ptr     (state.excess_ptr),
+      .waiting        (waiting),
+      .committed_ptr  (site_state.committed_ptr),
+      .excess_ptr     (site_state.excess_ptr),
       .data           (nonempty),
       .committed_found(committed_found),
       .committed_index(committed_index),
+      .waiting_found  (waiting_found),
+      .waiting_index  (waiting_index),
       .excess_found   (excess_found),
       .excess_index   (excess_index),
       .committed_data (committed_queues),
+      .waiting_data   (waiting_queues),
       .excess_data    (excess_queues)
   );
 
+  // A waiting service that is also the first from the pointer takes its turn
+  // there, so only a pick past it is out of turn.
+  assign out_of_turn        = !committed_found && waiting_found && waiting_index != excess_index;
   assign v1_site            = v1_dec.valid && v1_dec.found;
   assign service_read       = v1_site && excess_found;
-  assign service_read_index = committed_found ? committed_index : excess_index;
+  assign service_read_index = committed_found ? committed_index :
+      (waiting_found ? waiting_index : excess_index);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,14 +207,17 @@ module bqt_sched_service
       service_dec.site_found     <= v1_site;
       service_dec.site           <= v1_dec.site;
       service_dec.site_committed <= v1_dec.committed;
+      service_dec.site_out_of_turn <= v1_dec.out_of_turn;
       service_dec.site_skip      <= v1_skip;
       service_dec.site_cfg       <= v1_cfg;
       service_dec.site_state     <= v1_state;
       service_dec.found          <= service_read;
       service_dec.service        <= service_read_index;
       service_dec.committed      <= committed_found;
+      service_dec.out_of_turn    <= out_of_turn;
       service_dec.miss           <= v1_site && !v1_skip && !excess_found;
-      service_dec.queues         <= committed_found ? committed_queues : excess_queues;
+      service_dec.queues         <= committed_found ? committed_queues :
+          (waiting_found ? waiting_queues : excess_queues);
     end
   end
 
@@ -213,7 +290,19 @@ module bqt_sched_service
     nonempty_q <= nonempty;
   end
 
-  assign picked_queues = committed_found ? committed_queues : excess_queues;
+  logic [CFG.services-1:0] waiting_q;
+
+  always_ff @(posedge clk) begin
+    waiting_q <= waiting;
+  end
+
+  assign picked_queues = committed_found ? committed_queues :
+      (waiting_found ? waiting_queues : excess_queues);
+
+  bqt_sched_service_out_of_turn_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   service_read && out_of_turn |-> waiting_q[VIDX_W'(service_read_index)])
+  else $error("service served out of turn without waiting");
 
   bqt_sched_service_queues_of_pick :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -33,6 +33,7 @@ module bqt_sched_site
 );
 
   localparam int unsigned PIDX_W = index_width(CFG.ports);
+  localparam int unsigned SIDX_W = index_width(CFG.sites);
   localparam int unsigned GROUP = (CFG.sites < 16) ? CFG.sites : 16;
 
   // ==========================================================================
@@ -52,6 +53,82 @@ module bqt_sched_site
       end
       if (ptr_update.excess_we) begin
         excess_ptr[PIDX_W'(ptr_update.port)] <= ptr_update.excess_ptr;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sites waiting out of turn
+  // ==========================================================================
+
+  // A site with work and a negative PIR bucket that the excess pointer passes
+  // over is owed a turn, up to two, which it may take ahead of the pointer.
+  // The marks are made a cycle after the commit, from registered indices,
+  // which is still before the next S1 of the port.
+  logic                 mark_valid;
+  logic [   SITE_W-1:0] mark_from;
+  logic [   SITE_W-1:0] mark_to;
+  logic [   SITE_W-1:0] mark_first;
+  logic [   SITE_W-1:0] mark_last;
+  logic                 drop_valid;
+  logic                 empty_valid;
+  logic [   SITE_W-1:0] turn_site;
+  logic [CFG.sites-1:0] passed;
+  logic [CFG.sites-1:0] waiting;
+  logic [CFG.sites-1:0] spare;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_valid  <= 1'b0;
+      mark_from   <= '0;
+      mark_to     <= '0;
+      mark_first  <= '0;
+      mark_last   <= '0;
+      drop_valid  <= 1'b0;
+      empty_valid <= 1'b0;
+      turn_site   <= '0;
+    end else begin
+      mark_valid  <= ptr_update.valid && ptr_update.excess_we;
+      mark_from   <= excess_ptr[PIDX_W'(ptr_update.port)];
+      mark_to     <= ptr_update.site;
+      mark_first  <= port_first[PIDX_W'(ptr_update.port)];
+      mark_last   <= port_last[PIDX_W'(ptr_update.port)];
+      drop_valid  <= ptr_update.valid && ptr_update.turn_end && ptr_update.out_of_turn;
+      empty_valid <= ptr_update.valid && ptr_update.empty;
+      turn_site   <= ptr_update.site;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < CFG.sites; s++) begin
+      logic after_from;
+      logic before_to;
+      after_from = SITE_W'(s) >= mark_from;
+      before_to  = SITE_W'(s) < mark_to;
+      passed[s]  = mark_valid && SITE_W'(s) >= mark_first && SITE_W'(s) <= mark_last &&
+          ((mark_to < mark_from) ? (after_from || before_to) : (after_from && before_to)) &&
+          site_work[s] != '0 && !site_pir_ok[s];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting <= '0;
+      spare   <= '0;
+    end else begin
+      for (int unsigned s = 0; s < CFG.sites; s++) begin
+        if (passed[s]) begin
+          waiting[s] <= 1'b1;
+          spare[s]   <= waiting[s];
+        end else if (turn_site == SITE_W'(s)) begin
+          if (empty_valid) begin
+            waiting[s] <= 1'b0;
+            spare[s]   <= 1'b0;
+          end else if (drop_valid) begin
+            waiting[s] <= spare[s];
+            spare[s]   <= 1'b0;
+          end
+        end
       end
     end
   end
@@ -95,11 +172,14 @@ module bqt_sched_site
 
   logic              committed_found;
   logic [SITE_W-1:0] committed_index;
+  logic              waiting_found;
+  logic [SITE_W-1:0] waiting_index;
   logic              excess_found;
   logic [SITE_W-1:0] excess_index;
 
   // The site pick carries no data
   logic              unused_committed_data;
+  logic              unused_waiting_data;
   logic              unused_excess_data;
 
   bqt_sched_pick #(
@@ -111,19 +191,29 @@ module bqt_sched_site
       .rst_n          (rst_n),
       .committed      (committed),
       .eligible       (eligible),
+      .waiting        (waiting),
       .committed_ptr  (committed_ptr[port_index]),
       .excess_ptr     (excess_ptr[port_index]),
       .data           ('0),
       .committed_found(committed_found),
       .committed_index(committed_index),
+      .waiting_found  (waiting_found),
+      .waiting_index  (waiting_index),
       .excess_found   (excess_found),
       .excess_index   (excess_index),
       .committed_data (unused_committed_data),
+      .waiting_data   (unused_waiting_data),
       .excess_data    (unused_excess_data)
   );
 
+  // A waiting site that is also the first from the pointer takes its turn
+  // there, so only a pick past it is out of turn.
+  logic out_of_turn;
+
+  assign out_of_turn     = !committed_found && waiting_found && waiting_index != excess_index;
   assign site_read       = s1_dec.valid && excess_found;
-  assign site_read_index = committed_found ? committed_index : excess_index;
+  assign site_read_index = committed_found ? committed_index :
+      (waiting_found ? waiting_index : excess_index);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,6 +226,7 @@ module bqt_sched_site
       site_dec.found          <= s1_dec.valid && excess_found;
       site_dec.site           <= site_read_index;
       site_dec.committed      <= committed_found;
+      site_dec.out_of_turn    <= out_of_turn;
     end
   end
 
@@ -144,18 +235,25 @@ module bqt_sched_site
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic [SITE_W-1:0] first_q;
-  logic [SITE_W-1:0] last_q;
+  logic [   SITE_W-1:0] first_q;
+  logic [   SITE_W-1:0] last_q;
+  logic [CFG.sites-1:0] waiting_q;
 
   always_ff @(posedge clk) begin
-    first_q <= first;
-    last_q  <= last;
+    first_q   <= first;
+    last_q    <= last;
+    waiting_q <= waiting;
   end
 
   bqt_sched_site_in_port_range :
   assert property (@(posedge clk) disable iff (!rst_n)
                    site_read |-> site_read_index >= first_q && site_read_index <= last_q)
   else $error("site picked outside its port range");
+
+  bqt_sched_site_out_of_turn_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   site_read && out_of_turn |-> waiting_q[SIDX_W'(site_read_index)])
+  else $error("site served out of turn without waiting");
 
   bqt_sched_site_pointer_port :
   assert property (@(posedge clk) disable iff (!rst_n)
