@@ -543,6 +543,34 @@ length. Smaller quanta give the same shares at a lower decision rate.
 Frames picked in a node's committed state are not charged to its deficit, so
 committed traffic does not use up the node's share of the excess.
 
+A child is owed a turn when the DWRR pointer passes over it while the child
+holds work and its PIR bucket is negative. This covers the child whose turn
+was in progress when its bucket went negative and every child whose turn the
+pointer skips for that reason. A child is owed at most two turns. A child that
+is owed a turn is served ahead of the pointer whenever it is eligible, after
+the children in their committed state. Such children are taken in order from
+the pointer, and serving one of them does not move the pointer. Their frames
+are taken from their own deficits. When a frame leaves the deficit of a child
+served ahead of the pointer at zero or below, its quantum is added as at any
+turn end and the child is owed one turn fewer. A child picked ahead of the
+pointer with a deficit of zero or below gets its quantum and is owed one turn
+fewer without being served. A child that becomes empty is owed no turn. A
+child that is owed a turn and is the first eligible child from the pointer
+takes its turn at the pointer, which leaves its owed turns unchanged.
+
+Each pass of the pointer gives a child at most one turn, either at the
+pointer or owed, so the long-run shares of DWRR are unchanged and a child can
+run at most two turns ahead of the pointer. A shaped child that needs less
+than one quantum for each pass of the pointer keeps owed turns in hand. It is
+then served as soon as its PIR bucket allows, and does not lose tokens at its
+burst while the pointer serves its siblings.
+
+Pause does not change a deficit. A queue, service or site that is not
+eligible because its priorities are paused keeps the deficit it holds, the
+pointer passes over it without adding a quantum, and it continues with that
+deficit at its next turn after the release. Pause alone never makes a turn
+owed.
+
 Each port has one descriptor FIFO per egress priority, of depth D. A decision's
 descriptor waits in the FIFO of its port and priority from the decision's
 commit until its frame starts (section 5.3). For readiness a frame of n bytes
@@ -669,7 +697,8 @@ in that time.
 
 The bound holds while no site or service of the port has a CIR rate, no PIR
 bucket among them is negative, and the priority of the service is not paused.
-After reset, and after a quantum write until the node's next turn ends or the
+Each turn that a child is owed (section 6.3) when the interval starts can add
+one turn of that child to the sums. After reset, and after a quantum write until the node's next turn ends or the
 node becomes empty, the deficit the node holds (section 6.3) takes the place of
 Q in the sums for that node. With 16 sites a port, four services a site and
 every quantum and M at 64 bytes, B is 381 + 7 x 15 x 127 = 13,716 bytes.
@@ -708,6 +737,13 @@ With refresh period P, a backlogged node shaped at rate r sends within one
 maximum frame plus 2 x r x P bytes of its rate over any window. A maximum frame
 here is the largest PORT_MAX_LEN in use plus the port's OVERHEAD. For a service
 at 10 Gb/s that is one frame plus 444 bytes.
+
+The bound counts from the decisions of the node. A node that is eligible but
+not yet picked, because a committed sibling, another node's decision or its
+port's descriptor FIFOs come first, sends up to r times that wait later than
+the bound assumes. It also assumes that r is below the node's share of its
+parent under DWRR, so that the node is never held back by its deficit while
+its PIR bucket is full.
 
 8. Registers
 ============

@@ -267,6 +267,19 @@ site, service and queue are registered in C1 both as read and less the frame
 length, and C2 picks one by the charge. The pause therefore never reaches an
 adder.
 
+Each service and each site has a count of owed turns (section 6.3 of the
+specification), held in two flops as waiting and spare. The pick searches
+three groups of candidates, committed, waiting and eligible children, and the
+last two from the excess pointer. A waiting pick that is not also the first
+eligible child from the pointer travels with the decision as out of turn, and
+the commit then writes neither the excess pointer of the site nor the site
+pointer of the port. C2 sends the old excess pointer, the child served, the
+parent's range and the turn's end to the stage that owns the counts. One
+cycle later every child in that range from the old pointer up to the served
+child that has work and a negative PIR bucket gains a turn, and the count of
+the served child is lowered or cleared. The counts are seen from *t* + 8,
+before the next S1 and V1 of the port.
+
 The head request and the service table read leave from the pick of V2 rather
 than from a register. A registered request would bring the head lengths and
 the service state a cycle later. The commit would then either have to pass
