@@ -35,6 +35,7 @@ module bqt_sched_pick #(
   localparam int unsigned GROUPS = (COUNT + GROUP - 1) / GROUP;
   localparam int unsigned SLOTS = GROUPS * GROUP;
   localparam int unsigned LOW_W = (GROUP > 1) ? $clog2(GROUP) : 1;
+  localparam int unsigned SHIFT = (GROUP > 1) ? $clog2(GROUP) : 0;
 
   typedef struct packed {
     logic              from_any;
@@ -85,6 +86,33 @@ module bqt_sched_pick #(
     return result;
   endfunction
 
+  // The pointer is decoded by group and by lane, so that no pointer bit
+  // drives a compare in every slot. It comes from a table read late in the
+  // cycle.
+  function automatic logic [SLOTS-1:0] at_or_after(input logic [INDEX_W-1:0] index);
+    logic [INDEX_W-1:0] high;
+    logic [INDEX_W-1:0] lane;
+    logic [ GROUPS-1:0] group_after;
+    logic [ GROUPS-1:0] group_at;
+    logic [  GROUP-1:0] lane_from;
+    logic [  SLOTS-1:0] mask;
+    high = index >> SHIFT;
+    lane = index & INDEX_W'(GROUP - 1);
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      group_after[g] = INDEX_W'(g) > high;
+      group_at[g]    = INDEX_W'(g) == high;
+    end
+    for (int unsigned l = 0; l < GROUP; l++) begin
+      lane_from[l] = INDEX_W'(l) >= lane;
+    end
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      for (int unsigned l = 0; l < GROUP; l++) begin
+        mask[g*GROUP+l] = group_after[g] || (group_at[g] && lane_from[l]);
+      end
+    end
+    return mask;
+  endfunction
+
   always_comb begin
     committed_slots = SLOTS'(committed);
     eligible_slots  = SLOTS'(eligible);
@@ -93,10 +121,8 @@ module bqt_sched_pick #(
     for (int unsigned i = 0; i < COUNT; i++) begin
       data_slots[i] = data[i];
     end
-    for (int unsigned i = 0; i < SLOTS; i++) begin
-      committed_from[i] = (i >= 32'(committed_ptr));
-      excess_from[i]    = (i >= 32'(excess_ptr));
-    end
+    committed_from = at_or_after(committed_ptr);
+    excess_from    = at_or_after(excess_ptr);
     for (int unsigned g = 0; g < GROUPS; g++) begin
       committed_group_d[g] = scan_group(committed_slots[g*GROUP+:GROUP],
                                         committed_from[g*GROUP+:GROUP], data_slots[g*GROUP+:GROUP]);

@@ -41,6 +41,7 @@ module bqt_sched_service
   localparam int unsigned VIDX_W = index_width(CFG.services);
   localparam int unsigned GROUP = (CFG.services < 32) ? CFG.services : 32;
   localparam int unsigned GROUPS = (CFG.services + GROUP - 1) / GROUP;
+  localparam int unsigned SHIFT = (GROUP > 1) ? $clog2(GROUP) : 0;
 
   // ==========================================================================
   // Services waiting out of turn
@@ -107,8 +108,42 @@ module bqt_sched_service
   site_state_t                    state;
   logic                           skip;
   logic        [  SVC_QUEUES-1:0] queue_mask;
+  logic        [CFG.services-1:0] in_range;
   logic        [CFG.services-1:0] eligible;
   logic        [CFG.services-1:0] committed;
+
+  // The site range is decoded by group and by lane, so that no bit of the
+  // table data drives a compare for every service
+  always_comb begin
+    logic [SERVICE_W-1:0] first_high;
+    logic [SERVICE_W-1:0] first_lane;
+    logic [SERVICE_W-1:0] last_high;
+    logic [SERVICE_W-1:0] last_lane;
+    logic [   GROUPS-1:0] after_first;
+    logic [   GROUPS-1:0] at_first;
+    logic [   GROUPS-1:0] before_last;
+    logic [   GROUPS-1:0] at_last;
+    logic [    GROUP-1:0] lane_from;
+    logic [    GROUP-1:0] lane_to;
+    first_high = site_cfg.first >> SHIFT;
+    first_lane = site_cfg.first & SERVICE_W'(GROUP - 1);
+    last_high  = site_cfg.last >> SHIFT;
+    last_lane  = site_cfg.last & SERVICE_W'(GROUP - 1);
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      after_first[g] = SERVICE_W'(g) > first_high;
+      at_first[g]    = SERVICE_W'(g) == first_high;
+      before_last[g] = SERVICE_W'(g) < last_high;
+      at_last[g]     = SERVICE_W'(g) == last_high;
+    end
+    for (int unsigned l = 0; l < GROUP; l++) begin
+      lane_from[l] = SERVICE_W'(l) >= first_lane;
+      lane_to[l]   = SERVICE_W'(l) <= last_lane;
+    end
+    for (int unsigned v = 0; v < CFG.services; v++) begin
+      in_range[v] = (after_first[v/GROUP] || (at_first[v/GROUP] && lane_from[v%GROUP])) &&
+          (before_last[v/GROUP] || (at_last[v/GROUP] && lane_to[v%GROUP]));
+    end
+  end
 
   // The range compares take the table data as read and the search is gated
   // by the read's valid after them, which keeps a gate off the path from the
@@ -121,8 +156,7 @@ module bqt_sched_service
     skip       = site_valid && !site_dec.committed && !deficit_positive(state.deficit);
     queue_mask = prios_to_queues(~(pfc_pause[PIDX_W'(site_dec.port)] | site_dec.pause), prio_map);
     for (int unsigned v = 0; v < CFG.services; v++) begin
-      eligible[v] = site_valid && SERVICE_W'(v) >= site_cfg.first &&
-          SERVICE_W'(v) <= site_cfg.last && service_pir_ok[v] &&
+      eligible[v] = site_valid && in_range[v] && service_pir_ok[v] &&
           (nonempty[v*SVC_QUEUES+:SVC_QUEUES] & queue_mask) != '0;
     end
     committed = eligible & service_cir_ok;
@@ -309,6 +343,16 @@ module bqt_sched_service
                    service_read |-> picked_queues ==
                    nonempty_q[32'(service_read_index)*SVC_QUEUES+:SVC_QUEUES])
   else $error("queue vector of the picked service is not its own");
+
+  bqt_sched_service_spare_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) (spare & ~waiting) == '0)
+  else $error("service owed a second turn without the first");
+
+  bqt_sched_service_cov_out_of_turn :
+  cover property (@(posedge clk) disable iff (!rst_n) service_read && out_of_turn);
+
+  bqt_sched_service_cov_spare :
+  cover property (@(posedge clk) disable iff (!rst_n) (spare & waiting) != '0);
 
   bqt_sched_service_in_site_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -255,6 +255,16 @@ module bqt_sched_site
                    site_read && out_of_turn |-> waiting_q[SIDX_W'(site_read_index)])
   else $error("site served out of turn without waiting");
 
+  bqt_sched_site_spare_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) (spare & ~waiting) == '0)
+  else $error("site owed a second turn without the first");
+
+  bqt_sched_site_cov_out_of_turn :
+  cover property (@(posedge clk) disable iff (!rst_n) site_read && out_of_turn);
+
+  bqt_sched_site_cov_spare :
+  cover property (@(posedge clk) disable iff (!rst_n) (spare & waiting) != '0);
+
   bqt_sched_site_pointer_port :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ptr_update.valid |-> 32'(ptr_update.port) < CFG.ports)
