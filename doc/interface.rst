@@ -698,9 +698,9 @@ in that time.
 The bound holds while no site or service of the port has a CIR rate, no PIR
 bucket among them is negative, and the priority of the service is not paused.
 Each turn that a child is owed (section 6.3) when the interval starts can add
-one turn of that child to the sums. After reset, and after a quantum write until the node's next turn ends or the
-node becomes empty, the deficit the node holds (section 6.3) takes the place of
-Q in the sums for that node. With 16 sites a port, four services a site and
+one turn of that child to the sums. After reset, and after a quantum write
+until the node's next turn ends or the node becomes empty, the deficit the
+node holds (section 6.3) takes the place of Q in the sums for that node. With 16 sites a port, four services a site and
 every quantum and M at 64 bytes, B is 381 + 7 x 15 x 127 = 13,716 bytes.
 
 7. Shaping

@@ -272,13 +272,16 @@ specification), held in two flops as waiting and spare. The pick searches
 three groups of candidates, committed, waiting and eligible children, and the
 last two from the excess pointer. A waiting pick that is not also the first
 eligible child from the pointer travels with the decision as out of turn, and
-the commit then writes neither the excess pointer of the site nor the site
-pointer of the port. C2 sends the old excess pointer, the child served, the
+the commit then leaves the parent's excess pointer unchanged. C2 sends the old excess pointer, the child served, the
 parent's range and the turn's end to the stage that owns the counts. One
 cycle later every child in that range from the old pointer up to the served
 child that has work and a negative PIR bucket gains a turn, and the count of
 the served child is lowered or cleared. The counts are seen from *t* + 8,
 before the next S1 and V1 of the port.
+
+The pointers and the site's service range are decoded by group and by lane
+before the searches of S1 and V1, so that no bit of them drives a compare in
+every slot. In V1 they come from the site table read, late in the cycle.
 
 The head request and the service table read leave from the pick of V2 rather
 than from a register. A registered request would bring the head lengths and
