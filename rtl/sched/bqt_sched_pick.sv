@@ -15,6 +15,7 @@ module bqt_sched_pick #(
     // Candidates, searched every cycle
     input logic [COUNT-1:0] committed,
     input logic [COUNT-1:0] eligible,
+    input logic [COUNT-1:0] waiting,
     input logic [INDEX_W-1:0] committed_ptr,
     input logic [INDEX_W-1:0] excess_ptr,
     input logic [COUNT-1:0][DATA_W-1:0] data,
@@ -22,15 +23,19 @@ module bqt_sched_pick #(
     // Result one cycle later
     output logic               committed_found,
     output logic [INDEX_W-1:0] committed_index,
+    output logic               waiting_found,
+    output logic [INDEX_W-1:0] waiting_index,
     output logic               excess_found,
     output logic [INDEX_W-1:0] excess_index,
     output logic [ DATA_W-1:0] committed_data,
+    output logic [ DATA_W-1:0] waiting_data,
     output logic [ DATA_W-1:0] excess_data
 );
 
   localparam int unsigned GROUPS = (COUNT + GROUP - 1) / GROUP;
   localparam int unsigned SLOTS = GROUPS * GROUP;
   localparam int unsigned LOW_W = (GROUP > 1) ? $clog2(GROUP) : 1;
+  localparam int unsigned SHIFT = (GROUP > 1) ? $clog2(GROUP) : 0;
 
   typedef struct packed {
     logic              from_any;
@@ -45,16 +50,19 @@ module bqt_sched_pick #(
   // Level 1 group results
   // ==========================================================================
 
-  // Each group also registers the data of its two winners, so that the
+  // Each group also registers the data of its three winners, so that the
   // second level selects among groups only and no full-width select follows
   // the pick.
   logic   [ SLOTS-1:0]             committed_slots;
   logic   [ SLOTS-1:0]             eligible_slots;
+  logic   [ SLOTS-1:0]             waiting_slots;
   logic   [ SLOTS-1:0][DATA_W-1:0] data_slots;
   logic   [ SLOTS-1:0]             committed_from;
   logic   [ SLOTS-1:0]             excess_from;
   group_t [GROUPS-1:0]             committed_group_d;
   group_t [GROUPS-1:0]             committed_group_q;
+  group_t [GROUPS-1:0]             waiting_group_d;
+  group_t [GROUPS-1:0]             waiting_group_q;
   group_t [GROUPS-1:0]             excess_group_d;
   group_t [GROUPS-1:0]             excess_group_q;
 
@@ -78,20 +86,48 @@ module bqt_sched_pick #(
     return result;
   endfunction
 
+  // The pointer is decoded by group and by lane, so that no pointer bit
+  // drives a compare in every slot. It comes from a table read late in the
+  // cycle.
+  function automatic logic [SLOTS-1:0] at_or_after(input logic [INDEX_W-1:0] index);
+    logic [INDEX_W-1:0] high;
+    logic [INDEX_W-1:0] lane;
+    logic [ GROUPS-1:0] group_after;
+    logic [ GROUPS-1:0] group_at;
+    logic [  GROUP-1:0] lane_from;
+    logic [  SLOTS-1:0] mask;
+    high = index >> SHIFT;
+    lane = index & INDEX_W'(GROUP - 1);
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      group_after[g] = INDEX_W'(g) > high;
+      group_at[g]    = INDEX_W'(g) == high;
+    end
+    for (int unsigned l = 0; l < GROUP; l++) begin
+      lane_from[l] = INDEX_W'(l) >= lane;
+    end
+    for (int unsigned g = 0; g < GROUPS; g++) begin
+      for (int unsigned l = 0; l < GROUP; l++) begin
+        mask[g*GROUP+l] = group_after[g] || (group_at[g] && lane_from[l]);
+      end
+    end
+    return mask;
+  endfunction
+
   always_comb begin
     committed_slots = SLOTS'(committed);
     eligible_slots  = SLOTS'(eligible);
+    waiting_slots   = SLOTS'(eligible & waiting);
     data_slots      = '0;
     for (int unsigned i = 0; i < COUNT; i++) begin
       data_slots[i] = data[i];
     end
-    for (int unsigned i = 0; i < SLOTS; i++) begin
-      committed_from[i] = (i >= 32'(committed_ptr));
-      excess_from[i]    = (i >= 32'(excess_ptr));
-    end
+    committed_from = at_or_after(committed_ptr);
+    excess_from    = at_or_after(excess_ptr);
     for (int unsigned g = 0; g < GROUPS; g++) begin
       committed_group_d[g] = scan_group(committed_slots[g*GROUP+:GROUP],
                                         committed_from[g*GROUP+:GROUP], data_slots[g*GROUP+:GROUP]);
+      waiting_group_d[g] = scan_group(waiting_slots[g*GROUP+:GROUP], excess_from[g*GROUP+:GROUP],
+                                      data_slots[g*GROUP+:GROUP]);
       excess_group_d[g] = scan_group(eligible_slots[g*GROUP+:GROUP], excess_from[g*GROUP+:GROUP],
                                      data_slots[g*GROUP+:GROUP]);
     end
@@ -100,9 +136,11 @@ module bqt_sched_pick #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       committed_group_q <= '0;
+      waiting_group_q   <= '0;
       excess_group_q    <= '0;
     end else begin
       committed_group_q <= committed_group_d;
+      waiting_group_q   <= waiting_group_d;
       excess_group_q    <= excess_group_d;
     end
   end
@@ -142,6 +180,7 @@ module bqt_sched_pick #(
   endfunction
 
   assign {committed_found, committed_index, committed_data} = pick_group(committed_group_q);
+  assign {waiting_found, waiting_index, waiting_data}       = pick_group(waiting_group_q);
   assign {excess_found, excess_index, excess_data}          = pick_group(excess_group_q);
 
   // ==========================================================================
@@ -159,13 +198,15 @@ module bqt_sched_pick #(
   bqt_sched_pick_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (committed_found -> 32'(committed_index) < COUNT) &&
+                   (waiting_found -> 32'(waiting_index) < COUNT) &&
                    (excess_found -> 32'(excess_index) < COUNT))
   else $error("pick outside the candidate range");
 
   // Callers pass committed candidates as a subset of the eligible ones
   bqt_sched_pick_committed_subset :
-  assert property (@(posedge clk) disable iff (!rst_n) committed_found |-> excess_found)
-  else $error("committed candidate without an eligible one");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (committed_found || waiting_found) |-> excess_found)
+  else $error("committed or waiting candidate without an eligible one");
 `endif
 
 endmodule
