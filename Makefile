@@ -87,7 +87,7 @@ LONG_line_rate_mix16_alternate := line_rate 1 +LR_SIZES=alternate +LR_MIXES=mix1
 LONG_line_rate_large_mixed := line_rate 1 +LR_SIZES=mixed +LR_MIXES=quad
 
 # Tests that fail today and are listed in the known issues
-KNOWN_FAIL        := top_shaping_1 top_shaped_siblings_1
+KNOWN_FAIL        := top_shaping_1
 
 UNIT_NAMES := $(patsubst UNIT_%,%,$(filter UNIT_%,$(.VARIABLES)))
 LONG_NAMES := $(patsubst LONG_%,%,$(filter LONG_%,$(.VARIABLES)))

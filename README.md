@@ -130,7 +130,12 @@ long` runs the full-length tests, which `make test` runs in shortened form.
 | Strict queue beside DWRR queues | all of its service's rate | 0.497 of 0.5 Gb/s, DWRR queues 0 bytes | `test` (`top_shaping_1`) |
 | DWRR priorities under pause, 72,000-cycle intervals | within 2% of the fluid model | within 0.23% | `test` (`top_pause_1`) |
 | Quanta rewritten under traffic | no loss or reorder, shares within 2% after | within 0.41% | `test` (`top_quantum_race_1`) |
-| Configuration writes racing admission decisions | old or new value inside the window of the specification, exact outside | 2,095 decisions in windows, 806 of them value-dependent, no mismatch | `test` (`top_config_race_1`) |
+| Configuration writes racing admission decisions | old or new value inside the window of the specification, exact outside | 2,027 decisions in windows, 873 of them value-dependent, no mismatch | `test` (`top_config_race_1`) |
+| Class, WRED field, port enable and length limit writes racing decisions | old or new value inside the window, exact outside | 104, 100 and 156 value-dependent decisions, 14 cut frames inside a limit write, no mismatch | `test` (`top_adm_race_1`) |
+| OVERHEAD rewritten under traffic | each charge uses the old or the new value | 600 frames, 40 inside a write, charges exact | `test` (`top_overhead_race_1`) |
+| PRIO_MAP moving a queue into a paused priority | no loss, and the queue stops within the frames already decided | at most 1 frame after the write in 8 moves (test bound 6) | `test` (`top_prio_map_race_1`) |
+| Credit returns 1 to 8 cycles after each beat | counts at the limit at rest, no overrun, no CREDIT_ERR | none seen | `test` (`top_credit_read_1`) |
+| Express decisions with the port at zero credits | exact | 0 of 272 and 0 of 58 checked as a range, 5 racing decisions within range | `test` (`top_admission_1`, `top_express_full_1`) |
 | Pause toggled around a decision, port without credit | no frame lost, commit never finds its FIFO full | 240 runs, none | `test` (`top_pause_toggle_1`) |
 | Sync beside seven disabled ports | no sync drop on enabled ports | none | `test` (`top_express_disabled_1`) |
 | Lossless incast at 25, 10 and 1 Gb/s with a 4 us upstream response, lossy classes overflowing | no lossless drop | none, headroom high-water at most 304 of 442 cells | `test` (`top_lossless_1`) |
