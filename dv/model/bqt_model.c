@@ -67,7 +67,6 @@
 #define XOFF_LAG         24
 #define XOFF_LATENCY     10
 #define XOFF_RING        64
-#define XOFF_BLIND       1000
 #define XOFF_BITS        (MAX_PORTS * 8)
 #define XEVENT_SIZE      (1 << 15)
 #define DEFER_SIZE       64
@@ -114,6 +113,8 @@ typedef struct frame {
   int           presented;
   int           reported;
   uint64_t      egress_sop;
+  int           limit_raced;
+  int           limit_alt;
 } frame_t;
 
 typedef struct {
@@ -299,6 +300,7 @@ static stat_event_t stat_fifo[PEND_SIZE];
 static int      stat_head;
 static int      stat_len;
 static int      hint_pool[HINT_SIZE];
+static int      pool_expected[HINT_SIZE];
 static uint64_t hints_received;
 static uint64_t regular_admitted;
 
@@ -340,7 +342,12 @@ static uint64_t   xoff_seen_cycle[XOFF_RING];
 static int        xoff_seen_valid[XOFF_RING];
 static int        xoff_started;
 static uint64_t   xoff_horizon;
+static uint64_t   xoff_blind_from;
 static uint64_t   xoff_blind_until;
+static int        xoff_window_used;
+static int        xoff_before_on[MAX_PAIRS];
+static int        xoff_before_off[MAX_PAIRS];
+static uint32_t   xoff_before_lossless;
 static int64_t    xoff_checked;
 static int64_t    xoff_asserted;
 static deferred_t deferred[DEFER_SIZE];
@@ -671,7 +678,7 @@ static regdesc_t pair_reg(int kind, int pair)
 
 static regdesc_t decode_regs(uint32_t off)
 {
-  if (off == 0x0000) return ro(0x42515401u);
+  if (off == 0x0000) return ro(0x42515410u);
   if (off == 0x0004) return kind_only(REG_RO_ANY);
   if (off == 0x0008) return rw(&cfg.scratch, 0xFFFFFFFFu);
   if (off == 0x000C) {
@@ -841,6 +848,7 @@ static regdesc_t decode(uint32_t addr)
 static uint64_t stat_value(int kind, int index);
 static uint64_t stat_possible(int kind, int index);
 static void     xoff_config_write(uint32_t addr);
+static void     xoff_config_end(uint32_t addr);
 static void     defer(int kind, int pair, int value, int low);
 static void     race_forget(uint32_t *store);
 static void     lfsr_race_read(uint32_t seen, int compare);
@@ -907,6 +915,7 @@ void bqt_model_write_end(int addr)
 {
   regdesc_t d = decode((uint32_t)addr);
 
+  xoff_config_end((uint32_t)addr);
   if (d.kind == REG_HWM) {
     defer(DEFER_ARM, d.stat_index, 0, 0);
   }
@@ -1094,27 +1103,59 @@ static void defer(int kind, int pair, int value, int low)
   d->low   = low;
 }
 
-// Threshold and class writes reach the core at an unknown point of the access
+// Threshold and class writes take effect in one core cycle of the access.
+// The pair states before the write use the values it replaced, those inside
+// it are unknown, and every value written during one window stays possible.
 static void xoff_config_write(uint32_t addr)
 {
   uint32_t off = addr & 0xFFFF;
   int      i;
 
   if (off != 0 && !(off >= 0x0100 && off < 0x0300 && (off & 0xC) != 0xC)) return;
-  if (xoff_blind_until < model_now) {
+  if (!xoff_window_used || xoff_blind_until < xoff_horizon) {
     for (i = 0; i < MAX_PAIRS; i++) {
+      xoff_before_on[i]  = (int)cfg.xoff_thresh[i];
+      xoff_before_off[i] = (int)cfg.xon_thresh[i];
       xpairs[i].old_xoff = (int)cfg.xoff_thresh[i];
       xpairs[i].old_xon  = (int)cfg.xon_thresh[i];
     }
+    xoff_before_lossless = cfg.lossless;
+    xoff_blind_from      = model_now;
+    xoff_window_used     = 1;
   }
-  xoff_blind_until = model_now + XOFF_BLIND;
+  for (i = 0; i < MAX_PAIRS; i++) {
+    if ((int)cfg.xoff_thresh[i] < xpairs[i].old_xoff) xpairs[i].old_xoff = (int)cfg.xoff_thresh[i];
+    if ((int)cfg.xon_thresh[i] > xpairs[i].old_xon) xpairs[i].old_xon = (int)cfg.xon_thresh[i];
+  }
+  xoff_blind_until = UINT64_MAX;
 }
 
-static int xoff_bit(int pair)
+// The access has completed, so the core holds the new value. One cycle is
+// added because the model's clock may trail the APB monitor by one.
+static void xoff_config_end(uint32_t addr)
 {
-  int c = pair % 2;
+  uint32_t off = addr & 0xFFFF;
 
-  return (pair / 2) * 8 + (int)((cfg.lossless >> (4 * c)) & 7);
+  if (((addr >> 16) & 0xF) != 0x1) return;
+  if (off != 0 && !(off >= 0x0100 && off < 0x0300 && (off & 0xC) != 0xC)) return;
+  if (xoff_window_used && xoff_blind_until == UINT64_MAX) xoff_blind_until = model_now + 1;
+}
+
+static int xoff_blind(uint64_t c)
+{
+  return xoff_window_used && c >= xoff_blind_from && c <= xoff_blind_until;
+}
+
+static int xoff_before(uint64_t c)
+{
+  return xoff_window_used && c < xoff_blind_from;
+}
+
+static int xoff_bit_at(uint64_t cycle, int pair)
+{
+  uint32_t classes = xoff_before(cycle) ? xoff_before_lossless : cfg.lossless;
+
+  return (pair / 2) * 8 + (int)((classes >> (4 * (pair % 2))) & 7);
 }
 
 static void xoff_step(uint64_t c)
@@ -1123,7 +1164,7 @@ static void xoff_step(uint64_t c)
   int early_shared[MAX_PAIRS];
   int early_headroom[MAX_PAIRS];
   int wanted[XOFF_BITS];
-  int blind = c <= xoff_blind_until;
+  int blind = xoff_blind(c);
   int i;
   int j;
   int p;
@@ -1182,8 +1223,8 @@ static void xoff_step(uint64_t c)
   // Pair states, assertion counts and high-water marks
   for (i = 0; i < 2 * num_ports; i++) {
     xpair_t *x          = &xpairs[i];
-    int      on         = (int)cfg.xoff_thresh[i];
-    int      off        = (int)cfg.xon_thresh[i];
+    int      on         = xoff_before(c) ? xoff_before_on[i] : (int)cfg.xoff_thresh[i];
+    int      off        = xoff_before(c) ? xoff_before_off[i] : (int)cfg.xon_thresh[i];
     int      high_sh    = x->shared + possible[i];
     int      high_hr    = x->headroom + possible[i];
     int      low_sh     = x->shared - early_shared[i];
@@ -1233,7 +1274,7 @@ static void xoff_step(uint64_t c)
   // Output bits, either pair of a shared priority asserting it
   for (i = 0; i < XOFF_BITS; i++) wanted[i] = 0;
   for (i = 0; i < 2 * num_ports; i++) {
-    int b = xoff_bit(i);
+    int b = xoff_bit_at(c, i);
     if (xpairs[i].must == 1) {
       wanted[b] = 1;
     } else if (xpairs[i].must < 0 && wanted[b] != 1) {
@@ -1317,6 +1358,8 @@ static void xoff_clear(void)
   deferred_len      = 0;
   xoff_started      = 0;
   xoff_blind_until  = 0;
+  xoff_blind_from   = 0;
+  xoff_window_used  = 0;
   lossless_buffered = 0;
 }
 
@@ -1744,10 +1787,10 @@ static const char *reason_name(int reason)
   return names[reason];
 }
 
-static int rank_of(int path, int accepted, int reason, int pool)
+// Rank of a drop reason along its path, as judge gives it
+static int drop_rank(int path, int reason)
 {
   if (path == 1) {
-    if (accepted) return 3;
     switch (reason) {
       case DROP_EXPRESS_FIFO:  return 0;
       case DROP_EXPRESS_POOL:  return 1;
@@ -1755,11 +1798,7 @@ static int rank_of(int path, int accepted, int reason, int pool)
       default:                 return -1;
     }
   }
-  if (path == 2) {
-    if (accepted) return pool == POOL_HEADROOM ? 1 : 2;
-    return reason == DROP_HEADROOM ? 0 : -1;
-  }
-  if (accepted) return 3;
+  if (path == 2) return reason == DROP_HEADROOM ? 0 : -1;
   switch (reason) {
     case DROP_SHARED_POOL: return 0;
     case DROP_THRESHOLD:   return 1;
@@ -1778,33 +1817,87 @@ static void lfsr_step(void)
   cfg.lfsr = lfsr_next(cfg.lfsr);
 }
 
-// Whether the DUT outcome is one that a pair of verdicts allows: 1 when it
-// is, 0 when it is not, -1 when the pool must wait for the enqueue report
-static int outcome_allowed(const verdict_t *vh, const verdict_t *vl, int accepted, int reason,
-                           int *pool)
-{
-  int dut_rank;
+// ============================================================================
+// Outcome between two occupancy bounds
+// ============================================================================
 
-  *pool = POOL_NONE;
-  if (vh->reason == vl->reason && vh->pool == vl->pool) {
-    int model_accept = vh->reason == DROP_NONE;
-    if (model_accept != accepted || (!accepted && reason != vh->reason)) return 0;
-    if (accepted) *pool = vh->pool;
-    return 1;
+// Each step of a path drops on a count at or above its limit, so the step
+// that decides can only move earlier as occupancy grows. Every occupancy
+// between the low and the high bound thus gives a rank between the two
+// verdicts' ranks.
+
+static int bounds_agree(const verdict_t *high, const verdict_t *low)
+{
+  return high->reason == low->reason && high->pool == low->pool;
+}
+
+// Pools an admitted frame may have taken, as a mask of pool bits. Zero when
+// no occupancy between the bounds admits the frame.
+static int admit_pools(const verdict_t *high, const verdict_t *low)
+{
+  int mask = 0;
+  int rank;
+
+  if (bounds_agree(high, low)) return high->reason == DROP_NONE ? 1 << high->pool : 0;
+  if (high->path == 1) return low->rank >= 3 ? 1 << POOL_EXPRESS : 0;
+  if (high->path == 3) return low->rank >= 3 ? 1 << POOL_SHARED : 0;
+  for (rank = high->rank; rank <= low->rank; rank++) {
+    if (rank == 1) mask |= 1 << POOL_HEADROOM;
+    if (rank == 2) mask |= 1 << POOL_SHARED;
   }
-  dut_rank = rank_of(vh->path, accepted, reason, POOL_NONE);
-  if (accepted && vh->path == 2) {
-    if (vh->rank <= 1 && vl->rank >= 2) {
-      if (hints_received <= regular_admitted) return -1;
-      *pool = hint_pool[regular_admitted % HINT_SIZE];
-    } else {
-      *pool = vl->rank >= 2 ? POOL_SHARED : POOL_HEADROOM;
-    }
-    dut_rank = rank_of(2, 1, 0, *pool);
-  } else if (accepted) {
-    *pool = vh->path == 1 ? POOL_EXPRESS : POOL_SHARED;
+  return mask;
+}
+
+static int drop_possible(const verdict_t *high, const verdict_t *low, int reason)
+{
+  int rank;
+
+  if (reason == DROP_NONE) return 0;
+  if (bounds_agree(high, low)) return high->reason == reason;
+  rank = drop_rank(high->path, reason);
+  return rank >= 0 && rank >= high->rank && rank <= low->rank;
+}
+
+// Whether an occupancy between the bounds gives the DUT's admit or drop
+static int outcome_possible(const verdict_t *high, const verdict_t *low, int accepted, int reason)
+{
+  return accepted ? admit_pools(high, low) != 0 : drop_possible(high, low, reason);
+}
+
+// Enqueue reports arrive in decision order, one per admitted regular frame
+static int pool_reported(void)
+{
+  return hints_received > regular_admitted;
+}
+
+// The pool in the DUT's enqueue report of an admitted regular frame must be
+// the one the decision gave, checked at whichever comes second
+static void pool_check(uint64_t index)
+{
+  int expected = pool_expected[index % HINT_SIZE];
+  int seen     = hint_pool[index % HINT_SIZE];
+
+  if (expected != POOL_NONE && seen != expected) {
+    fail("admitted regular frame number %llu enqueued to pool %d, expected pool %d",
+         (unsigned long long)index, seen, expected);
   }
-  return dut_rank >= vh->rank && dut_rank <= vl->rank;
+}
+
+// Pool of an admitted frame out of the pools its bounds allow. When a
+// lossless frame may be in either pool the DUT's enqueue report picks it,
+// and -1 asks the caller to wait for that report.
+static int admitted_pool(const frame_t *f, int mask)
+{
+  int pool;
+
+  for (pool = 0; pool < POOL_NONE; pool++) {
+    if (mask == 1 << pool) return pool;
+  }
+  if (mask == 0) {
+    if (f->express) return POOL_EXPRESS;
+    return pool_reported() ? hint_pool[regular_admitted % HINT_SIZE] : POOL_SHARED;
+  }
+  return pool_reported() ? hint_pool[regular_admitted % HINT_SIZE] : -1;
 }
 
 // ============================================================================
@@ -1850,11 +1943,99 @@ static int race_profile_possible(const frame_t *f, int profile)
 }
 
 // The registers that judge reads for a frame and that may be raced
+// ============================================================================
+// Class, weight, port enable and length limit writes racing decisions
+// ============================================================================
+
+static int race_store_more(const uint32_t *store)
+{
+  return store == &cfg.lossless ||
+         (store >= &cfg.wred_weight[0] && store < &cfg.wred_weight[WRED_PROFILES]) ||
+         (store >= &cfg.port_ctrl[0] && store < &cfg.port_ctrl[MAX_PORTS]) ||
+         (store >= &cfg.port_max_len[0] && store < &cfg.port_max_len[MAX_PORTS]);
+}
+
+// A class write touches frames of every priority it names before or after.
+// A length limit never changes a decision, because the test keeps the cell
+// count of both limits equal, and is followed at egress instead.
+static int race_touches_more(const race_t *r, const frame_t *f)
+{
+  int c;
+
+  if (r->store == &cfg.lossless) {
+    if (f->express || f->qid >= MAX_QUEUES) return 0;
+    for (c = 0; c < 2; c++) {
+      uint32_t before = (r->before >> (4 * c)) & 0xF;
+      uint32_t after  = (r->after >> (4 * c)) & 0xF;
+      if ((before & 0x8) && (int)(before & 7) == f->prio) return 1;
+      if ((after & 0x8) && (int)(after & 7) == f->prio) return 1;
+    }
+    return 0;
+  }
+  if (r->store >= &cfg.wred_weight[0] && r->store < &cfg.wred_weight[WRED_PROFILES]) {
+    if (f->express || f->qid >= MAX_QUEUES) return 0;
+    return race_profile_possible(f, (int)(r->store - &cfg.wred_weight[0]));
+  }
+  if (r->store >= &cfg.port_ctrl[0] && r->store < &cfg.port_ctrl[MAX_PORTS]) {
+    return f->express && f->qid - MAX_QUEUES == (int)(r->store - &cfg.port_ctrl[0]);
+  }
+  return 0;
+}
+
+static int64_t limit_raced_frames;
+static int64_t limit_alt_frames;
+
+long long bqt_model_limit_race_frames(int alternative)
+{
+  return alternative ? limit_alt_frames : limit_raced_frames;
+}
+
+// A frame whose SOP falls inside a PORT_MAX_LEN write may keep either limit
+static void limit_race_note(frame_t *f)
+{
+  int i;
+
+  if (f->express || f->in_port >= num_ports) return;
+  for (i = 0; i < race_len; i++) {
+    const race_t *r = &races[i];
+    int           alt;
+    if (r->store != &cfg.port_max_len[f->in_port]) continue;
+    if (f->sop_cycle < r->start || (r->ended && f->sop_cycle > r->end)) continue;
+    alt = r->before > JUMBO ? JUMBO : (int)r->before;
+    if (alt == f->limit) continue;
+    if ((alt + 63) / 64 != f->kept) {
+      fail("frame %llu: racing PORT_MAX_LEN values %d and %d keep different cell counts, which the "
+           "model does not follow", (unsigned long long)f->seq, alt, f->limit);
+      return;
+    }
+    f->limit_raced = 1;
+    f->limit_alt   = alt;
+  }
+}
+
+// The last beat on egress shows which limit a cut frame kept. Frames must be
+// longer than both limits or no longer than either, so that both cut alike.
+static void limit_race_resolve(frame_t *f, int beat, uint64_t keep)
+{
+  int alt_bytes;
+
+  if (!f->limit_raced || beat != f->cells - 1) return;
+  if (f->error && f->cells == f->kept) limit_raced_frames++;
+  alt_bytes = f->limit_alt - 64 * (f->kept - 1);
+  if (keep == (alt_bytes >= 64 ? ~0ull : (1ull << alt_bytes) - 1)) {
+    f->limit      = f->limit_alt;
+    f->last_bytes = alt_bytes;
+    limit_alt_frames++;
+  }
+  f->limit_raced = 0;
+}
+
 static int race_touches(const race_t *r, const frame_t *f)
 {
   int pair = race_pair(f);
   int slot = race_wred_slot(r->store);
 
+  if (race_touches_more(r, f)) return 1;
   if (r->store == &cfg.shared_limit) return 1;
   if (pair >= 0 && (r->store == &cfg.xoff_thresh[pair] || r->store == &cfg.headroom[pair])) return 1;
   if (f->express || f->qid >= MAX_QUEUES) return 0;
@@ -1871,7 +2052,7 @@ static int race_store_known(const uint32_t *store)
          (store >= &cfg.qcfg[0] && store < &cfg.qcfg[MAX_QUEUES]) ||
          (store >= &cfg.xoff_thresh[0] && store < &cfg.xoff_thresh[MAX_PAIRS]) ||
          (store >= &cfg.headroom[0] && store < &cfg.headroom[MAX_PAIRS]) ||
-         race_wred_slot(store) >= 0;
+         race_wred_slot(store) >= 0 || race_store_more(store);
 }
 
 static void race_forget(uint32_t *store)
@@ -1987,6 +2168,7 @@ void bqt_model_race_end(int addr, long long cycle)
   regdesc_t d = decode((uint32_t)addr);
   int       i;
 
+  xoff_config_end((uint32_t)addr);
   for (i = race_len - 1; i >= 0; i--) {
     if (races[i].store == d.store && !races[i].ended) {
       races[i].end   = (uint64_t)cycle;
@@ -2010,14 +2192,14 @@ static int race_decide(frame_t *f, int accepted, int reason, int *pool, verdict_
   int         first[RACE_STORES];
   uint32_t    saved[RACE_STORES];
   int         match[RACE_COMBOS];
-  int         chosen[RACE_COMBOS];
+  int         pools[RACE_COMBOS];
+  int         pool_union = 0;
   verdict_t   high_v[RACE_COMBOS];
   verdict_t   low_v[RACE_COMBOS];
   int         nstores = 0;
   int         combos = 1;
   int         allowed = 0;
   int         differ = 0;
-  int         pools_differ = 0;
   int         any_old = 0;
   int         any_new = 0;
   int         c;
@@ -2060,9 +2242,10 @@ static int race_decide(frame_t *f, int accepted, int reason, int *pool, verdict_
     bound_occupancy(f, &high, &low_occ);
     high_v[c] = judge(f, &high);
     low_v[c]  = judge(f, &low_occ);
-    match[c]  = outcome_allowed(&high_v[c], &low_v[c], accepted, reason, &chosen[c]);
+    match[c]  = outcome_possible(&high_v[c], &low_v[c], accepted, reason);
+    pools[c]  = accepted ? admit_pools(&high_v[c], &low_v[c]) : 0;
     for (k = 0; k < nstores; k++) *stores[k] = saved[k];
-    if (match[c] < 0) return -1;
+    if (match[c]) pool_union |= pools[c];
     if (c > 0 && (high_v[c].reason != high_v[0].reason || high_v[c].pool != high_v[0].pool ||
                   low_v[c].reason != low_v[0].reason || low_v[c].pool != low_v[0].pool)) {
       differ = 1;
@@ -2070,16 +2253,12 @@ static int race_decide(frame_t *f, int accepted, int reason, int *pool, verdict_
   }
 
   // Admitted to shared or headroom under different values: the DUT's
-  // enqueue names the pool
-  for (c = 0; c < combos; c++) {
-    for (i = 0; i < c; i++) {
-      if (match[c] && match[i] && chosen[c] != chosen[i]) pools_differ = 1;
-    }
-  }
-  if (pools_differ) {
-    if (hints_received <= regular_admitted) return -1;
+  // enqueue names the pool, and only the values that allow it remain
+  if (accepted) {
+    *pool = admitted_pool(f, pool_union);
+    if (*pool < 0) return -1;
     for (c = 0; c < combos; c++) {
-      if (match[c] && chosen[c] != hint_pool[regular_admitted % HINT_SIZE]) match[c] = 0;
+      if (!(pools[c] & (1 << *pool))) match[c] = 0;
     }
   }
 
@@ -2093,7 +2272,6 @@ static int race_decide(frame_t *f, int accepted, int reason, int *pool, verdict_
       if (v == low[k]) any_old = 1;
       else any_new = 1;
     }
-    if (!allowed) *pool = chosen[c];
     allowed++;
     if (high_v[c].updates_avg) {
       updates = 1;
@@ -2167,19 +2345,6 @@ static int race_covers(const frame_t *f)
          f->sop_cycle <= race_until;
 }
 
-// Whether the reported outcome lies between the verdicts at the two bounds
-static int outcome_fits(const verdict_t *high, const verdict_t *low, const stat_event_t *s)
-{
-  int rank;
-
-  if (high->reason == low->reason && high->pool == low->pool) {
-    if (s->accepted) return high->reason == DROP_NONE;
-    return high->reason == s->reason;
-  }
-  rank = rank_of(high->path, s->accepted, s->accepted ? DROP_NONE : s->reason, POOL_NONE);
-  return rank >= high->rank && rank <= low->rank;
-}
-
 static void race_judge(const frame_t *f, const occupancy_t *high, const occupancy_t *low,
                        const stat_event_t *s, verdict_t *vh, verdict_t *vl)
 {
@@ -2195,7 +2360,8 @@ static void race_judge(const frame_t *f, const occupancy_t *high, const occupanc
   cfg.express_limit   = limit;
   cfg.express_max_len = max_len;
   express_race_decisions++;
-  if (!outcome_fits(vh, vl, s) && outcome_fits(&oh, &ol, s)) {
+  if (!outcome_possible(vh, vl, s->accepted, s->reason) &&
+      outcome_possible(&oh, &ol, s->accepted, s->reason)) {
     *vh = oh;
     *vl = ol;
   }
@@ -2306,7 +2472,7 @@ static void lfsr_race_decide(const frame_t *f, const occupancy_t *high, const oc
   if (lfsr_pending) {
     verdict_t ph = lfsr_judge(f, high, lfsr_pending_value);
     verdict_t pl = lfsr_judge(f, low, lfsr_pending_value);
-    if (outcome_fits(&ph, &pl, s)) {
+    if (outcome_possible(&ph, &pl, s->accepted, s->reason)) {
       kept_high = ph;
       kept_low  = pl;
       matched   = 1;
@@ -2324,7 +2490,7 @@ static void lfsr_race_decide(const frame_t *f, const occupancy_t *high, const oc
     used = lfsr_used(g);
     gh   = lfsr_judge(f, high, used);
     gl   = lfsr_judge(f, low, used);
-    if (!outcome_fits(&gh, &gl, s)) {
+    if (!outcome_possible(&gh, &gl, s->accepted, s->reason)) {
       g->alive = 0;
       continue;
     }
@@ -2382,7 +2548,7 @@ static int decide_one(frame_t *f, const stat_event_t *s)
   int         accepted;
   int         reason;
   int         pool;
-  int         unclear;
+  int         matched;
   int         i;
 
   accepted = s->accepted;
@@ -2390,19 +2556,24 @@ static int decide_one(frame_t *f, const stat_event_t *s)
   pool     = POOL_NONE;
 
   if (race_pending(f)) {
-    int status = race_decide(f, accepted, reason, &pool, &vh, &vl);
-    if (status < 0) return 0;
+    matched = race_decide(f, accepted, reason, &pool, &vh, &vl);
+    if (matched < 0) return 0;
   } else {
-    bound_occupancy(f, &high, &low);
     if (lfsr_race_on) lfsr_collapse();
+    bound_occupancy(f, &high, &low);
     vh = judge(f, &high);
     vl = judge(f, &low);
+
+    // Wait for the pool report before the LFSR guesses step. Neither race
+    // below changes the pools a lossless frame may take.
+    if (accepted && admitted_pool(f, admit_pools(&vh, &vl)) < 0) return 0;
+
     if (race_covers(f)) race_judge(f, &high, &low, s, &vh, &vl);
     if (lfsr_race_on) lfsr_race_decide(f, &high, &low, s, &vh, &vl);
-    unclear = vh.reason != vl.reason || vh.pool != vl.pool;
-    if (!unclear) {
-      int model_accept = vh.reason == DROP_NONE;
-      if (model_accept != accepted || (!accepted && reason != vh.reason)) {
+    if (!bounds_agree(&vh, &vl)) ambiguous++;
+    matched = outcome_possible(&vh, &vl, accepted, reason);
+    if (!matched) {
+      if (bounds_agree(&vh, &vl)) {
         fail("admission of frame %llu (qid %d, in_port %d, prio %d, color %d, %d cells) at cycle %llu: "
              "expected %s, DUT %s %s (shared used %lld, queue count %d, pair %d/%d, express used %lld)",
              (unsigned long long)f->seq, f->qid, f->in_port, f->prio, f->color, f->cells,
@@ -2410,18 +2581,13 @@ static int decide_one(frame_t *f, const stat_event_t *s)
              reason_name(reason),
              (long long)high.shared_used, high.queue_count, high.pair_shared, high.pair_headroom,
              (long long)high.express_used);
-      }
-      if (accepted) pool = model_accept ? vh.pool : vl.pool;
-    } else {
-      int status = outcome_allowed(&vh, &vl, accepted, reason, &pool);
-      if (status < 0) return 0;
-      ambiguous++;
-      if (!status) {
+      } else {
         fail("admission of frame %llu (qid %d) at cycle %llu: DUT %s outside the possible %s .. %s",
              (unsigned long long)f->seq, f->qid, (unsigned long long)f->sop_cycle, reason_name(reason),
              reason_name(vh.reason), reason_name(vl.reason));
       }
     }
+    if (accepted) pool = admitted_pool(f, admit_pools(&vh, &vl));
   }
 
   if (accepted && pool == POOL_NONE) {
@@ -2451,6 +2617,8 @@ static int decide_one(frame_t *f, const stat_event_t *s)
     admitted_total++;
     if (!f->express) {
       q_accepted[f->qid]++;
+      pool_expected[regular_admitted % HINT_SIZE] = matched ? pool : POOL_NONE;
+      if (pool_reported()) pool_check(regular_admitted);
       regular_admitted++;
     } else {
       express_reserved[f->qid - MAX_QUEUES]++;
@@ -2545,6 +2713,7 @@ int bqt_model_in_beat(long long cycle, const svBitVecVal *data, long long keep, 
     }
     f->kept = (f->limit + 63) / 64;
     if (f->kept == 0) f->kept = 1;
+    limit_race_note(f);
     f->data       = (uint8_t *)calloc((size_t)(f->kept + 1) * 64, 1);
     f->beat_cycle = (uint64_t *)calloc((size_t)f->kept, sizeof(uint64_t));
     ingress_frame = f;
@@ -2620,10 +2789,13 @@ int bqt_model_decision(long long cycle, int qid, int in_port, int accepted, int 
 
 int bqt_model_enq_pool(int queue, int pool)
 {
+  int before = error_count;
+
   (void)queue;
   hint_pool[hints_received % HINT_SIZE] = pool;
+  if (hints_received < regular_admitted) pool_check(hints_received);
   hints_received++;
-  return 0;
+  return error_count - before;
 }
 
 int bqt_model_tick(long long cycle)
@@ -2822,7 +2994,9 @@ int bqt_model_out_beat(long long cycle, int port, const svBitVecVal *data, long 
   f = e->frame;
   if (f && !e->skip) {
     int      beat = e->beat;
-    uint64_t want = expected_keep(f, beat);
+    uint64_t want;
+    limit_race_resolve(f, beat, k);
+    want = expected_keep(f, beat);
     int      i;
     int      bad  = 0;
     for (i = 0; i < 64; i++) {

@@ -896,6 +896,11 @@ module bqt_tb;
   `include "bqt_tb_cover.svh"
   `include "bqt_test_config_race.svh"
   `include "bqt_test_quantum_race.svh"
+  `include "bqt_test_shaped_siblings.svh"
+  `include "bqt_test_overhead_race.svh"
+  `include "bqt_test_prio_map_race.svh"
+  `include "bqt_test_credit_read.svh"
+  `include "bqt_test_adm_race.svh"
 
   initial begin
     string path;
@@ -956,6 +961,11 @@ module bqt_tb;
       "express_share": fork test_express_share(); join
       "ingress_rate":  fork test_ingress_rate(); join
       "reset_sweep":   fork test_reset_sweep(); join
+      "shaped_siblings": fork test_shaped_siblings(); join
+      "overhead_race": fork test_overhead_race(); join
+      "prio_map_race": fork test_prio_map_race(); join
+      "credit_read":   fork test_credit_read(); join
+      "adm_race":      fork test_adm_race(); join
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
