@@ -352,7 +352,10 @@ in the following table. A case whose row names no test is a gap.
      - ``unit_shp`` drives both kinds of charge at random. No cover point
        counts the same-cycle case, so it is a gap
    * - Rate or burst write under traffic
-     - ``top_shaping_1``, ``top_topology_1``
+     - ``top_shaping_1``, ``top_topology_1``. A 100 us window that the new
+       rate can fall in is checked against the fluid bytes for every change
+       point from the start of the write's access to one refresh period of
+       the node after its completion, with the same 1% or one frame
    * - OVERHEAD write and a charge
      - None. Gap
    * - Hardware update and APB read of one read-only register

@@ -44,7 +44,7 @@ longint          shape_samples[int][$];
 real             shape_rate_before[int];
 real             shape_rate_after[int];
 longint          shape_change_at[int];
-longint          shape_change_span[int];
+longint          shape_change_start[int];
 int              shape_largest[int];
 
 function automatic longint unsigned rate_register(input real gbps);
@@ -83,12 +83,12 @@ task automatic shape_defaults();
 endtask
 
 task automatic shape_write(input int node, input bit committed, input real gbps, input int burst,
-                           output longint done, output longint span);
-  longint          start = cycle;
+                           output longint start, output longint done);
   longint unsigned value = rate_register(gbps);
+  while (apb_busy || !presetn) @(posedge pclk);
+  start = cycle;
   reg_write(SHP_NODE + 16 * node + (committed ? 'h0 : 'h8), int'(value));
   done = cycle;
-  span = done - start;
   if (burst >= 0) reg_write(SHP_NODE + 16 * node + (committed ? 'h4 : 'hC), burst);
   if (committed) shape_cir[node] = value;
   else shape_pir[node] = value;
@@ -96,18 +96,18 @@ endtask
 
 // Peak rate rewritten under traffic, kept for the window check
 task automatic shape_rewrite(input int node, input real gbps);
+  longint start;
   longint done;
-  longint span;
-  shape_write(node, 1'b0, gbps, -1, done, span);
-  shape_change_at[node]   = done;
-  shape_change_span[node] = span;
-  shape_rate_after[node]  = register_rate(shape_pir[node]);
+  shape_write(node, 1'b0, gbps, -1, start, done);
+  shape_change_start[node] = start;
+  shape_change_at[node]    = done;
+  shape_rate_after[node]   = register_rate(shape_pir[node]);
 endtask
 
 task automatic shape_set(input int node, input bit committed, input real gbps, input int burst);
+  longint start;
   longint done;
-  longint span;
-  shape_write(node, committed, gbps, burst, done, span);
+  shape_write(node, committed, gbps, burst, start, done);
 endtask
 
 task automatic site_quantum(input int site, input int quantum);
@@ -169,53 +169,77 @@ always @(negedge clk) begin
   end
 end
 
-// Bytes that a node at the recorded rate(s) should send in [from, to)
-function automatic real shape_expected(input int node, input longint from, input longint to);
-  longint change = shape_change_at.exists(node) ? shape_change_at[node] : to;
-  real    earlier = shape_rate_before[node];
-  real    later   = shape_rate_after.exists(node) ? shape_rate_after[node] : earlier;
+// Bytes that a node should send in [from, to) with its rate changing at change
+function automatic real shape_expected(input int node, input longint change, input longint from,
+                                       input longint to);
+  real earlier = shape_rate_before[node];
+  real later   = shape_rate_after.exists(node) ? shape_rate_after[node] : earlier;
   if (change >= to) return earlier * real'(to - from);
   if (change <= from) return later * real'(to - from);
   return earlier * real'(change - from) + later * real'(to - change);
 endfunction
 
+// 1% of the expected bytes or one maximum frame, whichever is larger
+function automatic real shape_limit(input real expected);
+  real limit = 0.01 * expected;
+  return limit > real'(MAX_FRAME + overhead_of[0]) ? limit : real'(MAX_FRAME + overhead_of[0]);
+endfunction
+
 // Every 100 us window from the first sample at or after from
 task automatic check_windows(input int node, input longint from, input longint to);
-  int     stride   = WINDOW_CYCLES / SAMPLE_STEP;
-  int     windows  = 0;
-  int     misses   = 0;
-  int     spec_out = 0;
-  real    worst    = 0;
+  int     stride      = WINDOW_CYCLES / SAMPLE_STEP;
+  int     windows     = 0;
+  int     straddling  = 0;
+  int     misses      = 0;
+  int     spec_out    = 0;
+  real    worst       = 0;
   real    worst_limit = 0;
-  real    rate     = shape_rate_before[node];
-  longint change   = shape_change_at.exists(node) ? shape_change_at[node] : 0;
+  real    rate        = shape_rate_before[node];
+  real    later       = shape_rate_after.exists(node) ? shape_rate_after[node] : rate;
+  real    fastest     = later > rate ? later : rate;
+  bit     rewritten   = shape_change_at.exists(node);
+  longint first       = rewritten ? shape_change_start[node] : to;
+  longint last        = rewritten ? shape_change_at[node] + node_period(node) : to;
 
   for (int k = 0; k + stride < shape_sample_cycle.size(); k++) begin
     longint a = shape_sample_cycle[k];
     longint b = shape_sample_cycle[k+stride];
-    real    expected;
+    bit     straddles;
+    real    low;
+    real    high;
     real    seen;
     real    error;
     real    limit;
     real    spec_limit;
-    real    slack = 0;
     if (a < from || b > to) continue;
     if (b - a != WINDOW_CYCLES) continue;
-    expected = shape_expected(node, a, b);
-    seen     = real'(shape_samples[node][k+stride] - shape_samples[node][k]);
-    error    = seen - expected;
 
-    // A write lands somewhere inside its APB access
-    if (shape_change_at.exists(node) && change > a && change - shape_change_span[node] < b) begin
-      real step = shape_rate_after[node] - shape_rate_before[node];
-      slack = (step < 0 ? -step : step) * real'(shape_change_span[node]);
+    // The rewrite lands in its access and applies from the node's next
+    // refresh, so every change point from the access start to one refresh
+    // period after its completion is accepted
+    straddles = rewritten && first < b && last > a;
+    low       = shape_expected(node, first, a, b);
+    high      = shape_expected(node, last, a, b);
+    if (low > high) begin
+      real swap = low;
+      low  = high;
+      high = swap;
     end
-    limit      = 0.01 * expected;
-    if (limit < real'(MAX_FRAME + overhead_of[0])) limit = real'(MAX_FRAME + overhead_of[0]);
-    limit += slack;
+    seen = real'(shape_samples[node][k+stride] - shape_samples[node][k]);
+    if (seen > high) begin
+      error = seen - high;
+      limit = shape_limit(high);
+    end else if (seen < low) begin
+      error = seen - low;
+      limit = shape_limit(low);
+    end else begin
+      error = 0;
+      limit = shape_limit(low);
+    end
     spec_limit = real'(shape_largest[node] + overhead_of[0]) +
-                 2.0 * expected / real'(WINDOW_CYCLES) * real'(node_period(node)) + slack;
+                 2.0 * (straddles ? fastest : high / real'(WINDOW_CYCLES)) * real'(node_period(node));
     windows++;
+    if (straddles) straddling++;
     if ((error < 0 ? -error : error) > (worst < 0 ? -worst : worst)) begin
       worst       = error;
       worst_limit = limit;
@@ -223,16 +247,18 @@ task automatic check_windows(input int node, input longint from, input longint t
     if ((error < 0 ? -error : error) > limit) begin
       misses++;
       if (misses <= 5) begin
-        tb_error($sformatf("shaping: %s sent %0.0f bytes in the window from cycle %0d, expected %0.0f (limit %0.0f)",
-                           node_name(node), seen, a, expected, limit));
+        tb_error($sformatf("shaping: %s sent %0.0f bytes in the window from cycle %0d, expected %s (limit %0.0f)",
+                           node_name(node), seen, a,
+                           low == high ? $sformatf("%0.0f", low) : $sformatf("%0.0f to %0.0f", low, high),
+                           limit));
       end
     end
     if ((error < 0 ? -error : error) > spec_limit) spec_out++;
   end
-  $display("[%0d] shaping: %s at %.3f Gb/s%s: %0d windows, worst deviation %0.0f B of %0.0f allowed, %0d misses, %0d beyond its largest frame plus 2rP",
+  $display("[%0d] shaping: %s at %.3f Gb/s%s: %0d windows (%0d across the rewrite), worst deviation %0.0f B of %0.0f allowed, %0d misses, %0d beyond its largest frame plus 2rP",
            cycle, node_name(node), to_gbps(rate),
-           shape_change_at.exists(node) ? $sformatf(" then %.3f", to_gbps(shape_rate_after[node])) : "",
-           windows, worst, worst_limit, misses, spec_out);
+           rewritten ? $sformatf(" then %.3f", to_gbps(later)) : "",
+           windows, straddling, worst, worst_limit, misses, spec_out);
   if (windows == 0) tb_error($sformatf("shaping: no complete window for %s", node_name(node)));
 endtask
 
