@@ -194,6 +194,7 @@ task automatic check_windows(input int node, input longint from, input longint t
   int     spec_out    = 0;
   real    worst       = 0;
   real    worst_limit = 0;
+  real    steady      = 0;
   real    rate        = shape_rate_before[node];
   real    later       = shape_rate_after.exists(node) ? shape_rate_after[node] : rate;
   real    fastest     = later > rate ? later : rate;
@@ -244,6 +245,7 @@ task automatic check_windows(input int node, input longint from, input longint t
       worst       = error;
       worst_limit = limit;
     end
+    if (!straddles && (error < 0 ? -error : error) > (steady < 0 ? -steady : steady)) steady = error;
     if ((error < 0 ? -error : error) > limit) begin
       misses++;
       if (misses <= 5) begin
@@ -255,10 +257,10 @@ task automatic check_windows(input int node, input longint from, input longint t
     end
     if ((error < 0 ? -error : error) > spec_limit) spec_out++;
   end
-  $display("[%0d] shaping: %s at %.3f Gb/s%s: %0d windows (%0d across the rewrite), worst deviation %0.0f B of %0.0f allowed, %0d misses, %0d beyond its largest frame plus 2rP",
+  $display("[%0d] shaping: %s at %.3f Gb/s%s: %0d windows (%0d across the rewrite), worst deviation %0.0f B of %0.0f allowed (%0.0f B away from the rewrite), %0d misses, %0d beyond its largest frame plus 2rP",
            cycle, node_name(node), to_gbps(rate),
            rewritten ? $sformatf(" then %.3f", to_gbps(later)) : "",
-           windows, straddling, worst, worst_limit, misses, spec_out);
+           windows, straddling, worst, worst_limit, steady, misses, spec_out);
   if (windows == 0) tb_error($sformatf("shaping: no complete window for %s", node_name(node)));
 endtask
 
