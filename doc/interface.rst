@@ -796,7 +796,8 @@ port bucket.
 With refresh period P, a backlogged node shaped at rate r sends within one
 maximum frame plus 2 x r x P bytes of its rate over any window. A maximum frame
 here is the largest PORT_MAX_LEN in use plus the port's OVERHEAD. For a service
-at 10 Gb/s that is one frame plus 444 bytes.
+at 10 Gb/s that is one frame plus 444 bytes. For a window across a rate change,
+r is the larger of the two rates.
 
 The bound counts from the decisions of the node. A node that is eligible but
 not yet picked, because a committed sibling, another node's decision or its
@@ -1321,8 +1322,10 @@ rather than repeated.
        cycle
      - Both are applied
    * - Rate or burst write and refresh of its node
-     - The new value applies from the node's next refresh, and the bucket is
-       then clamped to the new burst
+     - The register takes the value in one core cycle between the start of
+       its APB access and its completion. The new value applies from the
+       node's next refresh after that cycle, and the bucket is then clamped
+       to the new burst
    * - OVERHEAD write and a charge of its port
      - The write takes effect in one core cycle between the start of its
        APB access and its completion. Charges before that cycle use the old
