@@ -183,7 +183,10 @@ The following table gives the timing of the shaper interface.
        overhead, which shp adds from its own per-port register.
    * - ``port_cir_ok``, ``port_pir_ok``
      - shp to sched
-     - Flops. Reflect a charge presented in cycle *t* from *t* + 1 on.
+     - Flops. Reflect a charge presented in cycle *t* from *t* + 2 on, and
+       an express charge from *t* + 1 on. shp registers the charge before
+       the bucket adders, which the port's next pick allows because it comes
+       two cycles after the commit at the earliest (section 3.1).
    * - ``site_*_ok``, ``service_*_ok``
      - shp to sched
      - Flops. Reflect a charge presented in cycle *t* from *t* + 2 on, and

@@ -134,20 +134,22 @@ module bqt_shp
   // Settings in flops
   // ==========================================================================
 
-  logic [   PORTS-1:0][KINDS-1:0][SHAPE_W-1:0] shape_q;
-  logic [   PORTS-1:0][OVH_W-1:0]              overhead_q;
+  logic [   PORTS-1:0][   KINDS-1:0][SHAPE_W-1:0] shape_q;
+  logic [   PORTS-1:0][   OVH_W-1:0]              overhead_q;
 
   // ==========================================================================
   // Charge decode
   // ==========================================================================
 
-  logic                                        charge_valid;
-  logic                                        site_charge;
-  logic                                        service_charge;
-  logic [AMOUNT_W-1:0]                         charge_amount_q;
+  logic                                           charge_valid;
+  logic                                           site_charge;
+  logic                                           service_charge;
+  logic [AMOUNT_W-1:0]                            charge_amount_q;
+  logic                                           port_charge_q;
+  logic [  PORT_W-1:0]                            port_charge_port_q;
+  logic                                           port_charge_cir_q;
+  logic [   PORTS-1:0][AMOUNT_W-1:0]              port_amount_q;
 
-  // Only the RAM banks ignore charges during the fill. Port buckets are
-  // flops, and a gate here would sit on their tightest path.
   assign charge_valid   = charge.valid && init_done;
   assign site_charge    = charge_valid && int'(charge.site) < SITES;
   assign service_charge = charge_valid && int'(charge.service) < SERVICES;
@@ -155,6 +157,29 @@ module bqt_shp
   always_ff @(posedge clk) begin
     if (charge_valid) begin
       charge_amount_q <= AMOUNT_W'(charge.length) + AMOUNT_W'(overhead_q[charge.port]);
+    end
+  end
+
+  // The port buckets take a charge a cycle after the commit, from registers
+  // that already hold the length plus each port's overhead, because the path
+  // from the scheduler's decision through their adders does not fit in one
+  // cycle. A port's next pick comes two cycles after its commit at the
+  // earliest, so its readiness still sees the charge.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_charge_q <= 1'b0;
+    end else begin
+      port_charge_q <= charge_valid && int'(charge.port) < PORTS;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (charge_valid) begin
+      port_charge_port_q <= charge.port;
+      port_charge_cir_q  <= charge.port_committed;
+      for (int port = 0; port < PORTS; port++) begin
+        port_amount_q[port] <= AMOUNT_W'(charge.length) + AMOUNT_W'(overhead_q[port]);
+      end
     end
   end
 
@@ -172,10 +197,10 @@ module bqt_shp
       .refresh_valid (init_done),
       .refresh_port  (sweep_count[PORT_W-1:0]),
       .refresh_next  (sweep_next[PORT_W-1:0]),
-      .charge_valid  (charge.valid && int'(charge.port) < PORTS),
-      .charge_port   (charge.port),
-      .charge_length (charge.length),
-      .charge_cir    (charge.port_committed),
+      .charge_valid  (port_charge_q),
+      .charge_port   (port_charge_port_q),
+      .charge_amount (port_amount_q),
+      .charge_cir    (port_charge_cir_q),
       .xcharge_valid (xcharge.valid && int'(xcharge.port) < PORTS),
       .xcharge_port  (xcharge.port),
       .xcharge_length(xcharge.length),

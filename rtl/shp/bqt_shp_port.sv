@@ -6,14 +6,15 @@
 module bqt_shp_port
   import bqt_pkg::*;
 #(
-    parameter  bqt_cfg_t    CFG     = BQT_CFG_FULL,
-    localparam int unsigned PORTS   = CFG.ports,
-    localparam int unsigned KINDS   = 3,
-    localparam int unsigned INT_W   = 22,
-    localparam int unsigned RATE_W  = 32,
-    localparam int unsigned BURST_W = 20,
-    localparam int unsigned OVH_W   = 8,
-    localparam int unsigned SHAPE_W = RATE_W + BURST_W
+    parameter  bqt_cfg_t    CFG      = BQT_CFG_FULL,
+    localparam int unsigned PORTS    = CFG.ports,
+    localparam int unsigned KINDS    = 3,
+    localparam int unsigned INT_W    = 22,
+    localparam int unsigned RATE_W   = 32,
+    localparam int unsigned BURST_W  = 20,
+    localparam int unsigned OVH_W    = 8,
+    localparam int unsigned AMOUNT_W = LEN_W + 1,
+    localparam int unsigned SHAPE_W  = RATE_W + BURST_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,13 +25,13 @@ module bqt_shp_port
     input logic [PORT_W-1:0] refresh_next,
 
     // Charges
-    input logic              charge_valid,
-    input logic [PORT_W-1:0] charge_port,
-    input logic [ LEN_W-1:0] charge_length,
-    input logic              charge_cir,
-    input logic              xcharge_valid,
-    input logic [PORT_W-1:0] xcharge_port,
-    input logic [ LEN_W-1:0] xcharge_length,
+    input logic                            charge_valid,
+    input logic [PORT_W-1:0]               charge_port,
+    input logic [ PORTS-1:0][AMOUNT_W-1:0] charge_amount,
+    input logic                            charge_cir,
+    input logic                            xcharge_valid,
+    input logic [PORT_W-1:0]               xcharge_port,
+    input logic [ LEN_W-1:0]               xcharge_length,
 
     // Settings, bucket kinds CIR, PIR, express cap
     input logic [PORTS-1:0][KINDS-1:0][SHAPE_W-1:0] shape,
@@ -68,12 +69,15 @@ module bqt_shp_port
     return SUM_W'($signed(value));
   endfunction
 
+  // A scheduled charge arrives with the overhead of each port already added,
+  // an express charge as a length and the port's overhead
   typedef struct packed {
-    logic [LEN_W-1:0] length;
-    logic [OVH_W-1:0] extra;
+    logic [AMOUNT_W-1:0] length;
+    logic [OVH_W-1:0]    extra;
   } frame_t;
 
-  function automatic frame_t frame(logic use_it, logic [LEN_W-1:0] length, logic [OVH_W-1:0] extra);
+  function automatic frame_t frame(logic use_it, logic [AMOUNT_W-1:0] length,
+                                   logic [OVH_W-1:0] extra);
     frame_t result;
     result.length = use_it ? length : '0;
     result.extra  = use_it ? extra : '0;
@@ -102,6 +106,18 @@ module bqt_shp_port
     return {high - 1'b1, low[TAKEN_W-1:0]};
   endfunction
 
+  // The same split for a refresh, which takes the two frames of stage A
+  // and two more, so one more low bit passes through the adder
+  function automatic sum_t take_sum(sum_t value, logic [TAKEN_W-1:0] taken, frame_t first,
+                                    frame_t second);
+    logic [TAKEN_W+1:0] low;
+    logic [SUM_W-TAKEN_W-2:0] high;
+    low = {1'b0, value[TAKEN_W:0]} - (TAKEN_W + 2)'(taken) - (TAKEN_W + 2)'(first.length) -
+        (TAKEN_W + 2)'(first.extra) - (TAKEN_W + 2)'(second.length) - (TAKEN_W + 2)'(second.extra);
+    high = value[SUM_W-1:TAKEN_W+1];
+    return {low[TAKEN_W+1] ? high - 1'b1 : high, low[TAKEN_W:0]};
+  endfunction
+
   logic [PORTS-1:0][KINDS-1:0][ INT_W-1:0] int_q;
   logic [PORTS-1:0][KINDS-1:0][FRAC_W-1:0] frac_q;
   logic [PORTS-1:0][KINDS-1:0]             ok_q;
@@ -111,8 +127,7 @@ module bqt_shp_port
   // ==========================================================================
 
   // Every update is built for each mix of the two charges, and the valid
-  // bits pick one at the end. The commit's valid arrives late in the cycle,
-  // so it must not gate an adder input.
+  // bits pick one at the end, to keep the port decode off the adders.
   localparam int unsigned OPTIONS = 4;
   localparam int unsigned WITH_CHARGE = 1;
   localparam int unsigned WITH_XCHARGE = 2;
@@ -131,38 +146,39 @@ module bqt_shp_port
     return (with_charge ? WITH_CHARGE : 0) + (with_xcharge ? WITH_XCHARGE : 0);
   endfunction
 
-  function automatic sum_t frames_taken(frame_t first, frame_t second);
-    return sum_t'(first.length) + sum_t'(first.extra) + sum_t'(second.length) +
-        sum_t'(second.extra);
+  function automatic logic [TAKEN_W-1:0] frames_taken(frame_t first, frame_t second);
+    return TAKEN_W'(first.length) + TAKEN_W'(first.extra) + TAKEN_W'(second.length) +
+        TAKEN_W'(second.extra);
   endfunction
 
   // ==========================================================================
   // Stage A: fractional add and the sums before charges
   // ==========================================================================
 
-  logic                                       a_valid;
-  logic [ PORTS-1:0]                          a_select;
-  logic                                       b_valid;
-  logic [PORT_W-1:0]                          b_port;
-  logic [ PORTS-1:0]                          b_select;
-  logic [ KINDS-1:0][INC_HI_W-1:0]            b_inc_hi;
-  logic [ KINDS-1:0]                          b_carry;
-  logic [ KINDS-1:0][ BURST_W-1:0]            b_burst;
-  logic [ KINDS-1:0]                          b_nonzero;
-  logic [ KINDS-1:0][   INT_W-1:0]            b_level;
-  logic [ KINDS-1:0][         1:0][SUM_W-1:0] b_plain;
-  logic [ KINDS-1:0][         1:0][SUM_W-1:0] b_room;
-  logic [ KINDS-1:0][   SUM_W-1:0]            b_taken;
-  logic [ KINDS-1:0][ SHAPE_W-1:0]            a_shape;
-  logic [ KINDS-1:0][   INT_W-1:0]            a_level;
-  logic [ KINDS-1:0][  FRAC_W-1:0]            a_frac_old;
-  logic [ OVH_W-1:0]                          a_overhead;
-  logic [ KINDS-1:0][INC_HI_W-1:0]            a_inc_hi;
-  logic [ KINDS-1:0]                          a_carry;
-  logic [ KINDS-1:0][  FRAC_W-1:0]            a_frac;
-  logic [ KINDS-1:0][         1:0][SUM_W-1:0] a_plain;
-  logic [ KINDS-1:0][         1:0][SUM_W-1:0] a_room;
-  logic [ KINDS-1:0][   SUM_W-1:0]            a_taken;
+  logic                                         a_valid;
+  logic [   PORTS-1:0]                          a_select;
+  logic                                         b_valid;
+  logic [  PORT_W-1:0]                          b_port;
+  logic [   PORTS-1:0]                          b_select;
+  logic [   KINDS-1:0][INC_HI_W-1:0]            b_inc_hi;
+  logic [   KINDS-1:0]                          b_carry;
+  logic [   KINDS-1:0][ BURST_W-1:0]            b_burst;
+  logic [   KINDS-1:0]                          b_nonzero;
+  logic [   KINDS-1:0][   INT_W-1:0]            b_level;
+  logic [   KINDS-1:0][         1:0][SUM_W-1:0] b_plain;
+  logic [   KINDS-1:0][         1:0][SUM_W-1:0] b_room;
+  logic [   KINDS-1:0][ TAKEN_W-1:0]            b_taken;
+  logic [   KINDS-1:0][ SHAPE_W-1:0]            a_shape;
+  logic [   KINDS-1:0][   INT_W-1:0]            a_level;
+  logic [   KINDS-1:0][  FRAC_W-1:0]            a_frac_old;
+  logic [   OVH_W-1:0]                          a_overhead;
+  logic [AMOUNT_W-1:0]                          a_amount;
+  logic [   KINDS-1:0][INC_HI_W-1:0]            a_inc_hi;
+  logic [   KINDS-1:0]                          a_carry;
+  logic [   KINDS-1:0][  FRAC_W-1:0]            a_frac;
+  logic [   KINDS-1:0][         1:0][SUM_W-1:0] a_plain;
+  logic [   KINDS-1:0][         1:0][SUM_W-1:0] a_room;
+  logic [   KINDS-1:0][ TAKEN_W-1:0]            a_taken;
 
   assign a_valid = refresh_valid && int'(refresh_port) < PORTS;
 
@@ -183,12 +199,14 @@ module bqt_shp_port
     a_level    = '0;
     a_frac_old = '0;
     a_overhead = '0;
+    a_amount   = '0;
     for (int port = 0; port < PORTS; port++) begin
       if (a_select[port]) begin
         a_shape |= shape[port];
         a_level |= int_q[port];
         a_frac_old |= frac_q[port];
         a_overhead |= overhead[port];
+        a_amount |= charge_amount[port];
       end
     end
   end
@@ -202,7 +220,7 @@ module bqt_shp_port
       sum_t                    base;
       sum_t                    step;
       sum_t                    limit;
-      sum_t                    choice      [OPTIONS];
+      logic [     TAKEN_W-1:0] choice      [OPTIONS];
       logic                    charge_hit;
       logic                    xcharge_hit;
 
@@ -219,8 +237,8 @@ module bqt_shp_port
       end
 
       for (int unsigned pick = 0; pick < OPTIONS; pick++) begin
-        choice[pick] = frames_taken(frame(pick[0], charge_length, a_overhead),
-                                    frame(pick[1], xcharge_length, a_overhead));
+        choice[pick] = frames_taken(frame(pick[0], a_amount, '0),
+                                    frame(pick[1], AMOUNT_W'(xcharge_length), a_overhead));
       end
       charge_hit = charge_valid && charge_kind[kind] && charge_port == refresh_port;
       xcharge_hit = xcharge_valid && xcharge_kind[kind] && xcharge_port == refresh_port;
@@ -269,17 +287,17 @@ module bqt_shp_port
   // floor test on the sum gives the same result. The limits are compared
   // with the charges side by side rather than on the final level, and the
   // sign of the unclamped sum gives the new ok bit.
-  function automatic refresh_t refresh_bucket(sum_t plain, sum_t room, sum_t floor_room,
-                                              sum_t taken, logic [INT_W-1:0] added,
-                                              logic [BURST_W-1:0] burst, logic nonzero);
+  function automatic refresh_t refresh_bucket(
+      sum_t plain, sum_t room, sum_t floor_room, logic [TAKEN_W-1:0] taken, frame_t first,
+      frame_t second, logic [INT_W-1:0] added, logic [BURST_W-1:0] burst, logic nonzero);
     refresh_t result;
     sum_t     remain;
     logic     excess;
     logic     below;
 
-    remain = plain - taken;
-    excess = room - taken >= 0;
-    below = floor_room - taken < 0;
+    remain = take_sum(plain, taken, first, second);
+    excess = take_sum(room, taken, first, second) >= 0;
+    below = take_sum(floor_room, taken, first, second) < 0;
 
     result.clear = !below && excess;
     if (below) begin
@@ -293,23 +311,27 @@ module bqt_shp_port
     return result;
   endfunction
 
-  logic [OVH_W-1:0]            refresh_overhead;
-  logic                        refresh_charge_valid;
-  logic                        refresh_xcharge_valid;
-  logic [KINDS-1:0][INT_W-1:0] refresh_level;
-  logic [KINDS-1:0]            refresh_ok;
-  logic [KINDS-1:0]            refresh_clear;
+  logic [   OVH_W-1:0]            refresh_overhead;
+  logic [AMOUNT_W-1:0]            refresh_amount;
+  logic                           refresh_charge_valid;
+  logic                           refresh_xcharge_valid;
+  logic [   KINDS-1:0][INT_W-1:0] refresh_level;
+  logic [   KINDS-1:0]            refresh_ok;
+  logic [   KINDS-1:0]            refresh_clear;
 
   // Charges of the refreshed port
   assign refresh_charge_valid  = charge_valid && charge_port == b_port;
   assign refresh_xcharge_valid = xcharge_valid && xcharge_port == b_port;
 
-  // Only a charge of b_port is taken here, so its overhead is selected by the
-  // registered one-hot b_select and stays off the charge port's path.
+  // Only a charge of b_port is taken here, so its amount and overhead are
+  // selected by the registered one-hot b_select and stay off the charge
+  // port's path.
   always_comb begin
     refresh_overhead = '0;
+    refresh_amount   = '0;
     for (int port = 0; port < PORTS; port++) begin
       refresh_overhead |= b_select[port] ? overhead[port] : '0;
+      refresh_amount |= b_select[port] ? charge_amount[port] : '0;
     end
   end
 
@@ -332,12 +354,12 @@ module bqt_shp_port
           plain,
           room,
           floor_room,
-          b_taken[kind] + frames_taken(
-            frame(
-              pick[0] && charge_kind[kind], charge_length, refresh_overhead
-            ),
-            frame(
-              pick[1] && xcharge_kind[kind], xcharge_length, refresh_overhead)
+          b_taken[kind],
+          frame(
+            pick[0] && charge_kind[kind], refresh_amount, '0
+          ),
+          frame(
+            pick[1] && xcharge_kind[kind], AMOUNT_W'(xcharge_length), refresh_overhead
           ),
           added,
           b_burst[kind],
@@ -372,10 +394,10 @@ module bqt_shp_port
           choice[pick] = charge_bucket(
             int_q[port][kind],
             frame(
-              pick[0], charge_length, overhead[port]
+              pick[0], charge_amount[port], '0
             ),
             frame(
-              pick[1], xcharge_length, overhead[port])
+              pick[1], AMOUNT_W'(xcharge_length), overhead[port])
           );
         end
 

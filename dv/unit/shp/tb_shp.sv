@@ -257,13 +257,16 @@ module tb;
     int     word;
     int     node;
 
-    // Port and express charges of the previous cycle
-    if (now - 1 >= start_cycle) begin
-      entry = history[(now-1)%16];
+    // Port charges of two cycles ago, express charges of the previous cycle
+    if (now - 2 >= start_cycle) begin
+      entry = history[(now-2)%16];
       if (entry.charge) begin
         model_charge(entry.port, PIR, entry.amount);
         if (entry.port_cir) model_charge(entry.port, CIR, entry.amount);
       end
+    end
+    if (now - 1 >= start_cycle) begin
+      entry = history[(now-1)%16];
       if (entry.xcharge) begin
         model_charge(entry.xport, PIR, entry.xamount);
         model_charge(NODES + entry.xport, PIR, entry.xamount);
