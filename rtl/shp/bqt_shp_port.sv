@@ -52,7 +52,7 @@ module bqt_shp_port
   localparam int unsigned SHIFT = 4;
   localparam int unsigned INC_HI_W = RATE_W + SHIFT - FRAC_W;
   // One bit above the level holds every sum of a refresh before its limits,
-  // the level less two frames and the level above the floor included. Each
+  // the level less four frames and the level above the floor included. Each
   // extra bit lengthens the carry chain.
   localparam int unsigned SUM_W = INT_W + 1;
   localparam int unsigned TAKEN_W = LEN_W + 2;
@@ -106,16 +106,13 @@ module bqt_shp_port
     return {high - 1'b1, low[TAKEN_W-1:0]};
   endfunction
 
-  // The same split for a refresh, which takes the two frames of stage A
-  // and two more, so one more low bit passes through the adder
-  function automatic sum_t take_sum(sum_t value, logic [TAKEN_W-1:0] taken, frame_t first,
-                                    frame_t second);
-    logic [TAKEN_W+1:0] low;
-    logic [SUM_W-TAKEN_W-2:0] high;
-    low = {1'b0, value[TAKEN_W:0]} - (TAKEN_W + 2)'(taken) - (TAKEN_W + 2)'(first.length) -
-        (TAKEN_W + 2)'(first.extra) - (TAKEN_W + 2)'(second.length) - (TAKEN_W + 2)'(second.extra);
-    high = value[SUM_W-1:TAKEN_W+1];
-    return {low[TAKEN_W+1] ? high - 1'b1 : high, low[TAKEN_W:0]};
+  // The same split on a sum without the floor
+  function automatic sum_t take_sum(sum_t value, frame_t first, frame_t second);
+    logic [TAKEN_W:0] low;
+    logic [SUM_W-TAKEN_W-1:0] high;
+    low  = take_low(value[TAKEN_W-1:0], first, second);
+    high = value[SUM_W-1:TAKEN_W];
+    return {low[TAKEN_W] ? high - 1'b1 : high, low[TAKEN_W-1:0]};
   endfunction
 
   logic [PORTS-1:0][KINDS-1:0][ INT_W-1:0] int_q;
@@ -146,13 +143,13 @@ module bqt_shp_port
     return (with_charge ? WITH_CHARGE : 0) + (with_xcharge ? WITH_XCHARGE : 0);
   endfunction
 
-  function automatic logic [TAKEN_W-1:0] frames_taken(frame_t first, frame_t second);
-    return TAKEN_W'(first.length) + TAKEN_W'(first.extra) + TAKEN_W'(second.length) +
-        TAKEN_W'(second.extra);
+  function automatic sum_t less_frames(sum_t value, frame_t first, frame_t second);
+    return value - sum_t'(first.length) - sum_t'(first.extra) - sum_t'(second.length) -
+        sum_t'(second.extra);
   endfunction
 
   // ==========================================================================
-  // Stage A: fractional add and the sums before charges
+  // Stage A: fractional add and the sums less the charges
   // ==========================================================================
 
   logic                                         a_valid;
@@ -164,10 +161,9 @@ module bqt_shp_port
   logic [   KINDS-1:0]                          b_carry;
   logic [   KINDS-1:0][ BURST_W-1:0]            b_burst;
   logic [   KINDS-1:0]                          b_nonzero;
-  logic [   KINDS-1:0][   INT_W-1:0]            b_level;
   logic [   KINDS-1:0][         1:0][SUM_W-1:0] b_plain;
   logic [   KINDS-1:0][         1:0][SUM_W-1:0] b_room;
-  logic [   KINDS-1:0][ TAKEN_W-1:0]            b_taken;
+  logic [   KINDS-1:0][   SUM_W-1:0]            b_floor;
   logic [   KINDS-1:0][ SHAPE_W-1:0]            a_shape;
   logic [   KINDS-1:0][   INT_W-1:0]            a_level;
   logic [   KINDS-1:0][  FRAC_W-1:0]            a_frac_old;
@@ -178,7 +174,7 @@ module bqt_shp_port
   logic [   KINDS-1:0][  FRAC_W-1:0]            a_frac;
   logic [   KINDS-1:0][         1:0][SUM_W-1:0] a_plain;
   logic [   KINDS-1:0][         1:0][SUM_W-1:0] a_room;
-  logic [   KINDS-1:0][ TAKEN_W-1:0]            a_taken;
+  logic [   KINDS-1:0][   SUM_W-1:0]            a_floor;
 
   assign a_valid = refresh_valid && int'(refresh_port) < PORTS;
 
@@ -211,18 +207,25 @@ module bqt_shp_port
     end
   end
 
-  // The whole-byte sums start from the level before this cycle's charges and
-  // are built for both values of the fractional carry, which comes late. The
-  // charges of this cycle on the port are kept apart and taken in stage B.
+  // The whole-byte sums start from the level less this cycle's charges on
+  // the port and are built for both values of the fractional carry, which
+  // comes late. Each mix of the charges gets its own adders, so no charge
+  // sum passes through a select before them. The charges of the next cycle
+  // are taken in stage B.
   always_comb begin
     for (int kind = 0; kind < KINDS; kind++) begin
-      logic [RATE_W+SHIFT-1:0] increment;
-      sum_t                    base;
-      sum_t                    step;
-      sum_t                    limit;
-      logic [     TAKEN_W-1:0] choice      [OPTIONS];
-      logic                    charge_hit;
-      logic                    xcharge_hit;
+      logic   [RATE_W+SHIFT-1:0] increment;
+      sum_t                      base;
+      sum_t                      step;
+      sum_t                      limit;
+      frame_t                    first;
+      frame_t                    second;
+      sum_t                      plain       [OPTIONS] [2];
+      sum_t                      room        [OPTIONS] [2];
+      sum_t                      floor_room  [OPTIONS];
+      logic   [             1:0] picked;
+      logic                      charge_hit;
+      logic                      xcharge_hit;
 
       increment = {a_shape[kind][BURST_W+:RATE_W], SHIFT'(0)};
       a_inc_hi[kind] = increment[FRAC_W+:INC_HI_W];
@@ -231,18 +234,24 @@ module bqt_shp_port
       base = widen(a_level[kind]);
       step = sum_t'({1'b0, a_inc_hi[kind]});
       limit = sum_t'({1'b0, a_shape[kind][BURST_W-1:0]});
-      for (int carry_in = 0; carry_in < 2; carry_in++) begin
-        a_plain[kind][carry_in] = base + step + sum_t'(carry_in);
-        a_room[kind][carry_in]  = base + step + sum_t'(carry_in) - limit;
+      for (int unsigned pick = 0; pick < OPTIONS; pick++) begin
+        first  = frame(pick[0], a_amount, '0);
+        second = frame(pick[1], AMOUNT_W'(xcharge_length), a_overhead);
+        for (int carry_in = 0; carry_in < 2; carry_in++) begin
+          plain[pick][carry_in] = less_frames(base + step + sum_t'(carry_in), first, second);
+          room[pick][carry_in] = less_frames(base + step + sum_t'(carry_in) - limit, first, second);
+        end
+        floor_room[pick] = less_frames(base - widen(INT_MIN), first, second);
       end
 
-      for (int unsigned pick = 0; pick < OPTIONS; pick++) begin
-        choice[pick] = frames_taken(frame(pick[0], a_amount, '0),
-                                    frame(pick[1], AMOUNT_W'(xcharge_length), a_overhead));
-      end
       charge_hit = charge_valid && charge_kind[kind] && charge_port == refresh_port;
       xcharge_hit = xcharge_valid && xcharge_kind[kind] && xcharge_port == refresh_port;
-      a_taken[kind] = choice[option(charge_hit, xcharge_hit)];
+      picked = 2'(option(charge_hit, xcharge_hit));
+      for (int carry_in = 0; carry_in < 2; carry_in++) begin
+        a_plain[kind][carry_in] = plain[picked][carry_in];
+        a_room[kind][carry_in]  = room[picked][carry_in];
+      end
+      a_floor[kind] = floor_room[picked];
     end
   end
 
@@ -260,10 +269,9 @@ module bqt_shp_port
       b_select <= a_select;
       b_inc_hi <= a_inc_hi;
       b_carry  <= a_carry;
-      b_level  <= a_level;
       b_plain  <= a_plain;
       b_room   <= a_room;
-      b_taken  <= a_taken;
+      b_floor  <= a_floor;
       for (int kind = 0; kind < KINDS; kind++) begin
         b_burst[kind]   <= a_shape[kind][BURST_W-1:0];
         b_nonzero[kind] <= a_shape[kind][BURST_W+:RATE_W] != '0;
@@ -282,22 +290,23 @@ module bqt_shp_port
   } refresh_t;
 
   // Charges first, then the refresh, each with its own limit. The charges of
-  // stage A and of this cycle are taken together. A level that the first of
-  // them would hold at the floor stays below it after the second, so one
-  // floor test on the sum gives the same result. The limits are compared
-  // with the charges side by side rather than on the final level, and the
-  // sign of the unclamped sum gives the new ok bit.
+  // stage A are already off the sums, and those of this cycle are taken
+  // here. A level that the first of them would hold at the floor stays below
+  // it after the second, so one floor test on the total gives the same
+  // result. The limits are compared with the charges side by side rather
+  // than on the final level, and the sign of the unclamped sum gives the new
+  // ok bit.
   function automatic refresh_t refresh_bucket(
-      sum_t plain, sum_t room, sum_t floor_room, logic [TAKEN_W-1:0] taken, frame_t first,
-      frame_t second, logic [INT_W-1:0] added, logic [BURST_W-1:0] burst, logic nonzero);
+      sum_t plain, sum_t room, sum_t floor_room, frame_t first, frame_t second,
+      logic [INT_W-1:0] added, logic [BURST_W-1:0] burst, logic nonzero);
     refresh_t result;
     sum_t     remain;
     logic     excess;
     logic     below;
 
-    remain = take_sum(plain, taken, first, second);
-    excess = take_sum(room, taken, first, second) >= 0;
-    below = take_sum(floor_room, taken, first, second) < 0;
+    remain = take_sum(plain, first, second);
+    excess = take_sum(room, first, second) >= 0;
+    below = take_sum(floor_room, first, second) < 0;
 
     result.clear = !below && excess;
     if (below) begin
@@ -337,24 +346,21 @@ module bqt_shp_port
 
   always_comb begin
     for (int kind = 0; kind < KINDS; kind++) begin
-      refresh_t             choice     [OPTIONS];
+      refresh_t             choice [OPTIONS];
       refresh_t             picked;
       sum_t                 plain;
       sum_t                 room;
-      sum_t                 floor_room;
       logic     [INT_W-1:0] added;
 
       plain = b_plain[kind][b_carry[kind]];
-      room = b_room[kind][b_carry[kind]];
-      floor_room = widen(b_level[kind]) - widen(INT_MIN);
+      room  = b_room[kind][b_carry[kind]];
       added = INT_W'(b_inc_hi[kind]) + INT_W'(b_carry[kind]);
 
       for (int unsigned pick = 0; pick < OPTIONS; pick++) begin
         choice[pick] = refresh_bucket(
           plain,
           room,
-          floor_room,
-          b_taken[kind],
+          b_floor[kind],
           frame(
             pick[0] && charge_kind[kind], refresh_amount, '0
           ),
