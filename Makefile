@@ -24,6 +24,7 @@ UNIT_ram          := dv/unit/calloc/ram_files.f tb_ram 1
 UNIT_qm           := dv/unit/qm/files.f tb 1
 UNIT_qm_full      := dv/unit/qm/files.f tb 2 -GFULL=1
 UNIT_shp          := dv/unit/shp/files.f tb 1
+UNIT_sched_port   := dv/unit/sched/files.f tb 1
 
 # Top-level tests: name, test, seed and plusargs
 TOP_smoke_1       := smoke 1

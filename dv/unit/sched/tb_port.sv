@@ -1,0 +1,472 @@
+// ============================================================================
+// tb_port.sv
+// Scheduler port pick testbench with its own model
+// ============================================================================
+
+module tb;
+  import bqt_pkg::*;
+  import bqt_sched_pkg::*;
+
+  // ==========================================================================
+  // Sizes and schedule
+  // ==========================================================================
+
+  localparam bqt_cfg_t CFG = BQT_CFG_FULL;
+  localparam int PORTS = CFG.ports;
+  localparam int PRIOS = NUM_PRIOS;
+
+  // Readiness limits, urgency horizon, rate window and cell size
+  localparam int K = 2;
+  localparam int L = 3;
+  localparam int H = 16;
+  localparam int W = 256;
+  localparam int CELL_BYTES = 64;
+
+  // A phase changes the port state with every port disabled, then waits three
+  // windows so that the latest complete window holds the new credit pattern.
+  localparam int SETTLE = 3 * W;
+  localparam int ACTIVE = 600;
+  localparam int DONE_FIRST = 1;
+  localparam int DONE_LAST = 5;
+  localparam longint WATCHDOG = 64'd400_000;
+
+  // Least counts of the cases a run must reach
+  localparam int MIN_URGENT_PICKS = 500;
+  localparam int MIN_READY_PICKS = 500;
+  localparam int MIN_BOUNDARY_SLOTS = 200;
+  localparam int MIN_IDLE_RATE_SLOTS = 200;
+
+  // ==========================================================================
+  // Clock, reset and the unit
+  // ==========================================================================
+
+  logic                                  clk = 1'b0;
+  logic                                  rst_n;
+  logic                                  init_done;
+  logic          [ PORTS-1:0]            port_enable;
+  logic          [ PORTS-1:0]            port_cir_ok;
+  logic          [ PORTS-1:0]            port_pir_ok;
+  logic          [ PORTS-1:0][PRIOS-1:0] pfc_pause;
+  logic          [ PORTS-1:0]            credit_return;
+  bqt_desc_pop_t                         desc_pop;
+  logic          [ PORTS-1:0][PRIOS-1:0] port_others;
+  logic          [ PORTS-1:0][PRIOS-1:0] port_held_keep;
+  logic          [ PORTS-1:0][PRIOS-1:0] port_held_clear;
+  logic                                  held_site_ok;
+  logic                                  held_service_ok;
+  logic                                  issue_valid;
+  logic          [PORT_W-1:0]            issue_port;
+  logic          [PRIO_W-1:0]            issue_prio;
+  logic          [ LEN_W-1:0]            issue_length;
+  logic                                  done_valid;
+  logic          [PORT_W-1:0]            done_port;
+  port_dec_t                             port_dec;
+
+  always #1 clk = !clk;
+
+  bqt_sched_port #(
+      .CFG       (CFG),
+      .desc_pop_t(bqt_desc_pop_t)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_done      (init_done),
+      .port_enable    (port_enable),
+      .port_cir_ok    (port_cir_ok),
+      .port_pir_ok    (port_pir_ok),
+      .pfc_pause      (pfc_pause),
+      .credit_return  (credit_return),
+      .desc_pop       (desc_pop),
+      .port_others    (port_others),
+      .port_held_keep (port_held_keep),
+      .port_held_clear(port_held_clear),
+      .held_site_ok   (held_site_ok),
+      .held_service_ok(held_service_ok),
+      .issue_valid    (issue_valid),
+      .issue_port     (issue_port),
+      .issue_prio     (issue_prio),
+      .issue_length   (issue_length),
+      .done_valid     (done_valid),
+      .done_port      (done_port),
+      .port_dec       (port_dec)
+  );
+
+  // ==========================================================================
+  // Port state of the phase
+  // ==========================================================================
+
+  logic   [PORTS-1:0] enable_plan;
+  int                 rate_plan       [PORTS];
+  bit                 pulse_at        [PORTS]   [    W];
+  int                 waiting_length  [PORTS]   [PRIOS];
+
+  // ==========================================================================
+  // Model
+  // ==========================================================================
+
+  longint             cycle;
+  int                 errors;
+  bit                 flight          [PORTS];
+  int                 done_at         [longint];
+  bit                 slot_known;
+  longint             slot_parity;
+  int                 unpicked_run;
+  bit                 urgent_started;
+  bit                 ready_started;
+  int                 urgent_pointer;
+  int                 ready_pointer;
+
+  int                 picks;
+  int                 urgent_picks;
+  int                 ready_picks;
+  int                 boundary_slots;
+  int                 idle_rate_slots;
+
+  task automatic fail(string text);
+    errors++;
+    $error("tb_port cycle %0d: %s", cycle, text);
+  endtask
+
+  function automatic int cells_of(int length);
+    return length <= CELL_BYTES ? 1 : (length + CELL_BYTES - 1) / CELL_BYTES;
+  endfunction
+
+  // Waiting descriptors and cells of a port in its priorities that are not paused
+  function automatic int waiting_descs(int port);
+    int count = 0;
+    for (int prio = 0; prio < PRIOS; prio++) begin
+      if (waiting_length[port][prio] != 0 && !pfc_pause[port][prio]) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int waiting_cells(int port);
+    int count = 0;
+    for (int prio = 0; prio < PRIOS; prio++) begin
+      if (waiting_length[port][prio] != 0 && !pfc_pause[port][prio]) begin
+        count += cells_of(waiting_length[port][prio]);
+      end
+    end
+    return count;
+  endfunction
+
+  // Work of the other sites, and of the held site under its conformance
+  function automatic bit has_work(int port);
+    logic [PRIOS-1:0] open;
+    open = ~pfc_pause[port];
+    return (port_others[port] & open) != '0 ||
+        (held_site_ok && ((port_held_keep[port] & open) != '0 ||
+                          (held_service_ok && (port_held_clear[port] & open) != '0)));
+  endfunction
+
+  function automatic bit port_ready(int port);
+    return init_done && port_enable[port] && port_pir_ok[port] && !flight[port] && has_work(port) &&
+        waiting_descs(port) < K && waiting_cells(port) < L;
+  endfunction
+
+  // Urgent when the waiting cells c give c x W / H < r, kept in integers
+  function automatic bit port_urgent(int port);
+    return port_ready(port) && waiting_cells(port) * W < rate_plan[port] * H;
+  endfunction
+
+  function automatic int next_from(logic [PORTS-1:0] request, int pointer);
+    for (int step = 0; step < PORTS; step++) begin
+      if (request[(pointer+step)%PORTS]) return (pointer + step) % PORTS;
+    end
+    return -1;
+  endfunction
+
+  // The inputs on the wires are those of the cycle before, which made the
+  // decision now shown on port_dec
+  task automatic check_pick();
+    logic [PORTS-1:0] ready;
+    logic [PORTS-1:0] urgent;
+    bit               slot;
+    int               expected;
+    bit               from_urgent;
+
+    for (int port = 0; port < PORTS; port++) begin
+      ready[port]  = port_ready(port);
+      urgent[port] = port_urgent(port);
+      if (ready[port] && waiting_cells(port) * W == rate_plan[port] * H) boundary_slots++;
+      if (ready[port] && rate_plan[port] == 0) idle_rate_slots++;
+    end
+
+    // One pick in every other cycle, learned from the first
+    if (!slot_known) begin
+      if (port_dec.valid) begin
+        slot_known  = 1'b1;
+        slot_parity = (cycle - 1) % 2;
+      end else if (ready != '0) begin
+        unpicked_run++;
+        if (unpicked_run >= 2) fail("ready port left without a pick for a whole slot");
+      end else begin
+        unpicked_run = 0;
+      end
+    end
+    slot = slot_known && (cycle - 1) % 2 == slot_parity;
+    if (slot_known && !slot && port_dec.valid) begin
+      fail($sformatf("decision for port %0d outside a pick slot", port_dec.port));
+      return;
+    end
+    if (slot_known && slot && ready != '0 && !port_dec.valid) begin
+      fail($sformatf("no pick with ports %b ready", ready));
+      return;
+    end
+    if (port_dec.valid && ready == '0) begin
+      fail($sformatf("port %0d picked with no port ready", port_dec.port));
+      return;
+    end
+    if (!port_dec.valid) return;
+
+    // Urgent ports first, each group in round robin from its own pointer
+    from_urgent = urgent != '0;
+    if (from_urgent) begin
+      expected = urgent_started ? next_from(urgent, urgent_pointer) : int'(port_dec.port);
+      if (!urgent[port_dec.port]) expected = next_from(urgent, urgent_pointer);
+    end else begin
+      expected = ready_started ? next_from(ready, ready_pointer) : int'(port_dec.port);
+      if (!ready[port_dec.port]) expected = next_from(ready, ready_pointer);
+    end
+    picks++;
+    if (int'(port_dec.port) != expected) begin
+      fail($sformatf(
+           "picked port %0d, model %0d (%s group, ready %b, urgent %b)",
+           port_dec.port,
+           expected,
+           from_urgent ? "urgent" : "ready",
+           ready,
+           urgent
+           ));
+    end
+    if (port_dec.committed !== port_cir_ok[expected]) begin
+      fail($sformatf(
+           "port %0d committed flag %b, CIR conformance %b",
+           expected,
+           port_dec.committed,
+           port_cir_ok[expected]
+           ));
+    end
+    if (port_dec.pause !== pfc_pause[expected]) begin
+      fail($sformatf("port %0d pause %b, model %b", expected, port_dec.pause, pfc_pause[expected]));
+    end
+
+    // Pointers follow the model's pick, so one error does not cascade
+    if (from_urgent) begin
+      urgent_picks++;
+      urgent_started = 1'b1;
+      urgent_pointer = (expected + 1) % PORTS;
+    end else begin
+      ready_picks++;
+      ready_started = 1'b1;
+      ready_pointer = (expected + 1) % PORTS;
+    end
+  endtask
+
+  // ==========================================================================
+  // Cycle step
+  // ==========================================================================
+
+  task automatic tick();
+    longint when;
+
+    @(negedge clk);
+    cycle++;
+    if (cycle > WATCHDOG) $fatal(1, "tb_port: watchdog expired at cycle %0d", cycle);
+    if (rst_n) check_pick();
+
+    // In-flight ports for this cycle
+    if (done_valid) flight[done_port] = 1'b0;
+    if (port_dec.valid) begin
+      flight[port_dec.port] = 1'b1;
+      when = cycle + longint'($urandom_range(DONE_LAST, DONE_FIRST));
+      while (done_at.exists(when)) when++;
+      done_at[when] = int'(port_dec.port);
+    end
+
+    // Decision ends and credit returns of this cycle
+    done_valid = 1'b0;
+    done_port  = '0;
+    if (done_at.exists(cycle)) begin
+      done_valid = 1'b1;
+      done_port  = PORT_W'(done_at[cycle]);
+      done_at.delete(cycle);
+    end
+    for (int port = 0; port < PORTS; port++) begin
+      credit_return[port] = init_done && pulse_at[port][int'(cycle%longint'(W))];
+    end
+  endtask
+
+  // ==========================================================================
+  // Phases
+  // ==========================================================================
+
+  // Rates sit at, just below and just above the urgency bound of each count.
+  // Slow phases keep most ports out of the urgent group, so that the ready
+  // group gets picks of its own.
+  function automatic int pick_rate(bit slow);
+    int choices[14] = '{0, 0, 1, 15, 16, 17, 31, 32, 33, 47, 48, 49, 100, 256};
+    return choices[$urandom_range(slow?4 : 13)];
+  endfunction
+
+  function automatic int pick_length();
+    int choices[7] = '{60, 64, 65, 100, 128, 129, 190};
+    return choices[$urandom_range(6)];
+  endfunction
+
+  function automatic logic [PRIOS-1:0] sparse_vector(int percent);
+    logic [PRIOS-1:0] vector;
+    for (int prio = 0; prio < PRIOS; prio++) vector[prio] = $urandom_range(99) < percent;
+    return vector;
+  endfunction
+
+  task automatic run_phase();
+    int positions[W];
+    int length;
+    bit slow;
+
+    // Quiet the ports and let the last decisions finish
+    port_enable = '0;
+    repeat (DONE_LAST + 8) tick();
+    if (done_at.size() != 0) fail("decision ends still pending in a quiet phase");
+
+    // Return the waiting descriptors
+    for (int port = 0; port < PORTS; port++) begin
+      for (int prio = 0; prio < PRIOS; prio++) begin
+        if (waiting_length[port][prio] != 0) begin
+          desc_pop.valid = 1'b1;
+          desc_pop.port = PORT_W'(port);
+          desc_pop.prio = PRIO_W'(prio);
+          desc_pop.length = LEN_W'(waiting_length[port][prio]);
+          waiting_length[port][prio] = 0;
+          tick();
+        end
+      end
+    end
+    desc_pop = '0;
+    repeat (2) tick();
+
+    // New waiting descriptors, at most one per priority
+    for (int port = 0; port < PORTS; port++) begin
+      for (int prio = 0; prio < PRIOS; prio++) begin
+        if ($urandom_range(99) < 12) begin
+          length                     = pick_length();
+          issue_valid                = 1'b1;
+          issue_port                 = PORT_W'(port);
+          issue_prio                 = PRIO_W'(prio);
+          issue_length               = LEN_W'(length);
+          waiting_length[port][prio] = length;
+          tick();
+        end
+      end
+    end
+    issue_valid     = 1'b0;
+
+    // Conformance, pause, work and credit patterns
+    slow            = $urandom_range(2) == 0;
+    held_site_ok    = $urandom_range(99) < 70;
+    held_service_ok = $urandom_range(99) < 70;
+    for (int port = 0; port < PORTS; port++) begin
+      enable_plan[port]     = $urandom_range(99) < 90;
+      port_pir_ok[port]     = $urandom_range(99) < 85;
+      port_cir_ok[port]     = $urandom_range(1) == 1;
+      pfc_pause[port]       = sparse_vector(15);
+      port_others[port]     = sparse_vector($urandom_range(99) < 80 ? 30 : 0);
+      port_held_keep[port]  = sparse_vector(10);
+      port_held_clear[port] = sparse_vector(10);
+      rate_plan[port]       = pick_rate(slow);
+      for (int i = 0; i < W; i++) positions[i] = i;
+      for (int i = W - 1; i > 0; i--) begin
+        int other;
+        int held;
+        other            = $urandom_range(i);
+        held             = positions[i];
+        positions[i]     = positions[other];
+        positions[other] = held;
+      end
+      for (int i = 0; i < W; i++) pulse_at[port][i] = 1'b0;
+      for (int i = 0; i < rate_plan[port]; i++) pulse_at[port][positions[i]] = 1'b1;
+    end
+    repeat (SETTLE) tick();
+
+    // Traffic of decisions
+    port_enable = enable_plan;
+    repeat (ACTIVE) tick();
+  endtask
+
+  // ==========================================================================
+  // Run
+  // ==========================================================================
+
+  initial begin
+    int phases;
+
+    if (!$value$plusargs("phases=%d", phases)) phases = 60;
+    cycle           = 0;
+    errors          = 0;
+    slot_known      = 1'b0;
+    unpicked_run    = 0;
+    urgent_started  = 1'b0;
+    ready_started   = 1'b0;
+    urgent_pointer  = 0;
+    ready_pointer   = 0;
+    picks           = 0;
+    urgent_picks    = 0;
+    ready_picks     = 0;
+    boundary_slots  = 0;
+    idle_rate_slots = 0;
+    rst_n           = 1'b0;
+    init_done       = 1'b0;
+    port_enable     = '0;
+    port_cir_ok     = '0;
+    port_pir_ok     = '0;
+    pfc_pause       = '0;
+    credit_return   = '0;
+    desc_pop        = '0;
+    port_others     = '0;
+    port_held_keep  = '0;
+    port_held_clear = '0;
+    held_site_ok    = 1'b0;
+    held_service_ok = 1'b0;
+    issue_valid     = 1'b0;
+    issue_port      = '0;
+    issue_prio      = '0;
+    issue_length    = '0;
+    done_valid      = 1'b0;
+    done_port       = '0;
+    for (int port = 0; port < PORTS; port++) begin
+      flight[port]    = 1'b0;
+      rate_plan[port] = 0;
+      for (int i = 0; i < W; i++) pulse_at[port][i] = 1'b0;
+      for (int prio = 0; prio < PRIOS; prio++) waiting_length[port][prio] = 0;
+    end
+
+    repeat (5) tick();
+    rst_n = 1'b1;
+    repeat (5) tick();
+    init_done = 1'b1;
+
+    for (int phase = 0; phase < phases; phase++) run_phase();
+    port_enable = '0;
+    repeat (DONE_LAST + 8) tick();
+
+    // The run must have reached its cases
+    if (urgent_picks < MIN_URGENT_PICKS) fail($sformatf("only %0d urgent picks", urgent_picks));
+    if (ready_picks < MIN_READY_PICKS) fail($sformatf("only %0d ready picks", ready_picks));
+    if (boundary_slots < MIN_BOUNDARY_SLOTS) begin
+      fail($sformatf("only %0d ready slots at the urgency bound", boundary_slots));
+    end
+    if (idle_rate_slots < MIN_IDLE_RATE_SLOTS) begin
+      fail($sformatf("only %0d ready slots without credits", idle_rate_slots));
+    end
+
+    $display("tb_port: %0d cycles, %0d phases, %0d picks (%0d urgent, %0d ready)", cycle, phases,
+             picks, urgent_picks, ready_picks);
+    $display("tb_port: %0d ready slots at the urgency bound, %0d without credits", boundary_slots,
+             idle_rate_slots);
+    $display("tb_port: %0d errors", errors);
+    if (errors != 0) $fatal(1, "tb_port: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
