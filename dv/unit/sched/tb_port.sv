@@ -239,16 +239,17 @@ module tb;
            urgent
            ));
     end
-    if (port_dec.committed !== port_cir_ok[expected]) begin
+    if (port_dec.committed !== port_cir_ok[port_dec.port]) begin
       fail($sformatf(
            "port %0d committed flag %b, CIR conformance %b",
-           expected,
+           port_dec.port,
            port_dec.committed,
-           port_cir_ok[expected]
+           port_cir_ok[port_dec.port]
            ));
     end
-    if (port_dec.pause !== pfc_pause[expected]) begin
-      fail($sformatf("port %0d pause %b, model %b", expected, port_dec.pause, pfc_pause[expected]));
+    if (port_dec.pause !== pfc_pause[port_dec.port]) begin
+      fail($sformatf(
+           "port %0d pause %b, model %b", port_dec.port, port_dec.pause, pfc_pause[port_dec.port]));
     end
 
     // Pointers follow the model's pick, so one error does not cascade
