@@ -101,8 +101,10 @@ are named by their Makefile entry.
        shares within 2% of the fluid computation
      - ``top_shaping_1`` (windows, and shares at the queue, service and site
        levels), ``top_dwrr_overdraft_1`` (quanta below the frame length),
-       ``top_sched_work_1`` (excess turns at 3:1), ``unit_shp``, ``shaping``
-       in ``make long``
+       ``top_sched_work_1`` (excess turns at 3:1), ``top_shaped_siblings_1``
+       (services shaped to 0.5, 2 and 3 Gb/s beside unshaped siblings at
+       quanta of 9,216 bytes, frames of 64 to 1,518 bytes), ``unit_shp``,
+       ``shaping`` in ``make long``
      - Shaper conformance changes, DWRR turn ends
 
 2.2 Boundaries and units
@@ -146,7 +148,9 @@ those checks are not repeated per row.
        ``top_stats_1``
      - Admission outcomes, admission outcomes per color
    * - Admission: lossless accounting, headroom, XOFF
-     - ``top_lossless_1``, ``top_admission_1``
+     - ``top_lossless_1``, ``top_admission_1``. The reference model checks
+       the pool of every admitted regular frame against the pool of its
+       enqueue request
      - Enqueue pool, pool and headroom states, XOFF transitions
    * - Cell allocator: per-bank free lists, each write to a bank not being
        read
@@ -164,12 +168,12 @@ those checks are not repeated per row.
        DWRR, pause masking
      - ``top_shaping_1``, ``top_dwrr_overdraft_1``, ``top_sched_work_1``,
        ``top_vmiss_1``, ``top_topology_1``, ``top_pause_1``,
-       ``top_pause_toggle_1``, ``top_line_rate_4``
+       ``top_pause_toggle_1``, ``top_line_rate_4``, ``top_shaped_siblings_1``
      - DWRR turn ends
    * - Shaper: 1,296 dual-rate buckets from 64 kb/s to 100 Gb/s refreshed
        round robin, express rate caps
      - ``unit_shp`` (rates from 64 kb/s, same-word refresh and charge),
-       ``top_shaping_1``, ``top_express_cap_1``
+       ``top_shaping_1``, ``top_express_cap_1``, ``top_shaped_siblings_1``
      - Shaper conformance changes
    * - Dequeue: reassembly, 16 express queues, port credits, port enable
      - Every top-level test, ``top_credits_1``, ``top_disable_1``,
@@ -324,6 +328,14 @@ in the following table. A case whose row names no test is a gap.
        ``bqt_adm_cov_charge_and_release``
    * - Two express decisions for a port's last entry
      - ``top_express_full_1``. Cover point ``bqt_adm_cov_express_entries_full``
+   * - Express frame start and express decision of one port
+     - ``top_express_full_1``. Its decisions are exact while the port has no
+       credit, and a final burst arrives while the port sends its 16 waiting
+       frames. The model accepts either outcome of a start that may fall in
+       the decision window, and the test fails if no decision raced one
+   * - Express entry reserved and freed on one port in one cycle
+     - ``top_express_full_1`` runs express traffic at the entry limit, but no
+       cover point counts the same-cycle case, so it is a gap
    * - Cell write and cell read of one bank
      - ``unit_calloc``, every top-level test with the assertions
        ``bqt_calloc_offer_not_read_bank`` and ``bqt_cbuf_bank_conflict``.
@@ -343,8 +355,10 @@ in the following table. A case whose row names no test is a gap.
      - ``top_shaping_1``, ``top_topology_1``
    * - OVERHEAD write and a charge
      - None. Gap
-   * - Hardware update and APB read of one statistic
-     - ``top_stats_1`` (reads low then high while counting)
+   * - Hardware update and APB read of one read-only register
+     - ``top_stats_1`` (statistics read low then high while counting). The
+       other read-only registers are read under traffic by their tests
+       without a same-cycle check
    * - LFSR write and a decision, HEADROOM_HWM write and a headroom change,
        CREDIT_ERR write and a credit error in one cycle
      - ``top_reg_races_1`` (each write swept across its event, outcomes of
@@ -353,6 +367,10 @@ in the following table. A case whose row names no test is a gap.
      - ``top_config_race_1`` (QCFG, SHARED_LIMIT, XOFF_THRESH, HEADROOM and a
        WRED maximum), ``top_express_share_1`` (EXPRESS_LIMIT and
        EXPRESS_MAX_LEN)
+   * - XOFF_THRESH or XON_THRESH write and the pair's state
+     - ``top_config_race_1`` writes XOFF_THRESH under traffic, but the
+       model's ``pfc_xoff`` check is blind for 1,000 cycles after each
+       threshold write, so it is a gap
    * - Length limit write during a frame
      - None. Gap
    * - Topology, quantum or PRIO_MAP write under traffic
@@ -372,6 +390,9 @@ in the following table. A case whose row names no test is a gap.
        before its enable), ``top_reg_races_1`` (lower limit on an enabled
        port, at rest and under traffic). Nothing counts a return and a read
        in one cycle
+   * - PORT_CTRL write that clears enable and a frame start on its port
+     - ``top_disable_1`` and ``top_express_share_1`` disable ports under
+       traffic, but no test aims the write at a frame start, so it is a gap
 
 2.8 Further features
 --------------------
@@ -570,17 +591,41 @@ review have no test that runs today, or a check weaker than the case needs.
 
    * - Case
      - Status
-   * - LOSSLESS, PORT_MAX_LEN, the other WRED fields and PORT_CTRL enable
-       written against decisions, and length-limit writes during a frame
-     - Not raced. ``top_config_race_1`` races the other admission settings
-   * - OVERHEAD and PRIO_MAP writes under traffic
-     - Not tested
+   * - LOSSLESS written against decisions
+     - ``top_adm_race_1`` enables a class while frames of its priority are
+       decided. Disabling or moving a class is done at rest only, because
+       section 4.6 of the specification forbids it while lossless frames
+       are buffered
+   * - PORT_MAX_LEN written during a frame
+     - ``top_adm_race_1`` toggles between 1,000 and 1,010 bytes, two limits
+       of 16 cells, so that a frame inside the write differs only in its
+       last byte count. Limits of different cell counts are not raced
+   * - OVERHEAD written under traffic
+     - ``top_overhead_race_1`` checks the bytes charged to a service PIR
+       bucket and an express cap bucket after each write. A frame presented
+       before the access starts must be charged the old value and a frame
+       accepted after it completes the new one, which the specification
+       implies but does not state
+   * - PRIO_MAP written under traffic
+     - ``top_prio_map_race_1`` moves one backlogged queue between a paused
+       and an open priority. At most six of its frames may start after a
+       move into the paused priority (a full descriptor FIFO, the decision
+       in flight and a frame already started), a bound that the testbench
+       derives and the specification does not give
    * - Register writes aimed at one core cycle
      - ``top_reg_races_1`` sweeps each write over a range of cycles, but from
        the ports it cannot tell an error in the cycle of a clear from one in
        the cycle after it
    * - A credit return beside a beat read in one cycle
-     - No cover point counts the same-cycle case
+     - ``top_credit_read_1`` returns each beat's credit a fixed 1 to 8 cycles
+       after the beat, one port at a time, so that returns fall in every
+       phase against reads at most one every four cycles, and checks the
+       counts at rest, CREDIT_ERR and the MAC FIFO limit. The read cycle
+       cannot be seen from the ports and no cover point counts the
+       same-cycle case
+   * - An express entry reserved and freed on one port in one cycle, and a
+       PORT_CTRL disable aimed at a frame start
+     - Not provoked (section 2.7)
    * - Scheduled and express charge of one port PIR bucket in one cycle
      - ``unit_shp`` drives both at random, but no cover point shows that the
        same-cycle case was hit
@@ -596,5 +641,6 @@ review have no test that runs today, or a check weaker than the case needs.
        and the mixed point of ``line_rate_large`` run alone as
        ``line_rate_mix16_alternate`` and ``line_rate_large_mixed``
    * - PRIO_MAP written while frames of a changed queue wait
-     - No test. The specification asks software to avoid it and states the
-       reorder
+     - ``top_prio_map_race_1`` moves a queue with waiting descriptors into a
+       paused priority, where no reorder can occur. The reorder case itself
+       has no test. The specification asks software to avoid it
