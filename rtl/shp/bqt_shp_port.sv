@@ -6,14 +6,15 @@
 module bqt_shp_port
   import bqt_pkg::*;
 #(
-    parameter  bqt_cfg_t    CFG     = BQT_CFG_FULL,
-    localparam int unsigned PORTS   = CFG.ports,
-    localparam int unsigned KINDS   = 3,
-    localparam int unsigned INT_W   = 22,
-    localparam int unsigned RATE_W  = 32,
-    localparam int unsigned BURST_W = 20,
-    localparam int unsigned OVH_W   = 8,
-    localparam int unsigned SHAPE_W = RATE_W + BURST_W
+    parameter  bqt_cfg_t    CFG      = BQT_CFG_FULL,
+    localparam int unsigned PORTS    = CFG.ports,
+    localparam int unsigned KINDS    = 3,
+    localparam int unsigned INT_W    = 22,
+    localparam int unsigned RATE_W   = 32,
+    localparam int unsigned BURST_W  = 20,
+    localparam int unsigned OVH_W    = 8,
+    localparam int unsigned AMOUNT_W = LEN_W + 1,
+    localparam int unsigned SHAPE_W  = RATE_W + BURST_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,13 +25,13 @@ module bqt_shp_port
     input logic [PORT_W-1:0] refresh_next,
 
     // Charges
-    input logic              charge_valid,
-    input logic [PORT_W-1:0] charge_port,
-    input logic [ LEN_W-1:0] charge_length,
-    input logic              charge_cir,
-    input logic              xcharge_valid,
-    input logic [PORT_W-1:0] xcharge_port,
-    input logic [ LEN_W-1:0] xcharge_length,
+    input logic                            charge_valid,
+    input logic [PORT_W-1:0]               charge_port,
+    input logic [ PORTS-1:0][AMOUNT_W-1:0] charge_amount,
+    input logic                            charge_cir,
+    input logic                            xcharge_valid,
+    input logic [PORT_W-1:0]               xcharge_port,
+    input logic [ LEN_W-1:0]               xcharge_length,
 
     // Settings, bucket kinds CIR, PIR, express cap
     input logic [PORTS-1:0][KINDS-1:0][SHAPE_W-1:0] shape,
@@ -51,7 +52,7 @@ module bqt_shp_port
   localparam int unsigned SHIFT = 4;
   localparam int unsigned INC_HI_W = RATE_W + SHIFT - FRAC_W;
   // One bit above the level holds every sum of a refresh before its limits,
-  // the level less two frames and the level above the floor included. Each
+  // the level less four frames and the level above the floor included. Each
   // extra bit lengthens the carry chain.
   localparam int unsigned SUM_W = INT_W + 1;
   localparam int unsigned TAKEN_W = LEN_W + 2;
@@ -68,12 +69,15 @@ module bqt_shp_port
     return SUM_W'($signed(value));
   endfunction
 
+  // A scheduled charge arrives with the overhead of each port already added,
+  // an express charge as a length and the port's overhead
   typedef struct packed {
-    logic [LEN_W-1:0] length;
-    logic [OVH_W-1:0] extra;
+    logic [AMOUNT_W-1:0] length;
+    logic [OVH_W-1:0]    extra;
   } frame_t;
 
-  function automatic frame_t frame(logic use_it, logic [LEN_W-1:0] length, logic [OVH_W-1:0] extra);
+  function automatic frame_t frame(logic use_it, logic [AMOUNT_W-1:0] length,
+                                   logic [OVH_W-1:0] extra);
     frame_t result;
     result.length = use_it ? length : '0;
     result.extra  = use_it ? extra : '0;
@@ -102,6 +106,15 @@ module bqt_shp_port
     return {high - 1'b1, low[TAKEN_W-1:0]};
   endfunction
 
+  // The same split on a sum without the floor
+  function automatic sum_t take_sum(sum_t value, frame_t first, frame_t second);
+    logic [TAKEN_W:0] low;
+    logic [SUM_W-TAKEN_W-1:0] high;
+    low  = take_low(value[TAKEN_W-1:0], first, second);
+    high = value[SUM_W-1:TAKEN_W];
+    return {low[TAKEN_W] ? high - 1'b1 : high, low[TAKEN_W-1:0]};
+  endfunction
+
   logic [PORTS-1:0][KINDS-1:0][ INT_W-1:0] int_q;
   logic [PORTS-1:0][KINDS-1:0][FRAC_W-1:0] frac_q;
   logic [PORTS-1:0][KINDS-1:0]             ok_q;
@@ -111,8 +124,7 @@ module bqt_shp_port
   // ==========================================================================
 
   // Every update is built for each mix of the two charges, and the valid
-  // bits pick one at the end. The commit's valid arrives late in the cycle,
-  // so it must not gate an adder input.
+  // bits pick one at the end, to keep the port decode off the adders.
   localparam int unsigned OPTIONS = 4;
   localparam int unsigned WITH_CHARGE = 1;
   localparam int unsigned WITH_XCHARGE = 2;
@@ -131,38 +143,38 @@ module bqt_shp_port
     return (with_charge ? WITH_CHARGE : 0) + (with_xcharge ? WITH_XCHARGE : 0);
   endfunction
 
-  function automatic sum_t frames_taken(frame_t first, frame_t second);
-    return sum_t'(first.length) + sum_t'(first.extra) + sum_t'(second.length) +
+  function automatic sum_t less_frames(sum_t value, frame_t first, frame_t second);
+    return value - sum_t'(first.length) - sum_t'(first.extra) - sum_t'(second.length) -
         sum_t'(second.extra);
   endfunction
 
   // ==========================================================================
-  // Stage A: fractional add and the sums before charges
+  // Stage A: fractional add and the sums less the charges
   // ==========================================================================
 
-  logic                                       a_valid;
-  logic [ PORTS-1:0]                          a_select;
-  logic                                       b_valid;
-  logic [PORT_W-1:0]                          b_port;
-  logic [ PORTS-1:0]                          b_select;
-  logic [ KINDS-1:0][INC_HI_W-1:0]            b_inc_hi;
-  logic [ KINDS-1:0]                          b_carry;
-  logic [ KINDS-1:0][ BURST_W-1:0]            b_burst;
-  logic [ KINDS-1:0]                          b_nonzero;
-  logic [ KINDS-1:0][   INT_W-1:0]            b_level;
-  logic [ KINDS-1:0][         1:0][SUM_W-1:0] b_plain;
-  logic [ KINDS-1:0][         1:0][SUM_W-1:0] b_room;
-  logic [ KINDS-1:0][   SUM_W-1:0]            b_taken;
-  logic [ KINDS-1:0][ SHAPE_W-1:0]            a_shape;
-  logic [ KINDS-1:0][   INT_W-1:0]            a_level;
-  logic [ KINDS-1:0][  FRAC_W-1:0]            a_frac_old;
-  logic [ OVH_W-1:0]                          a_overhead;
-  logic [ KINDS-1:0][INC_HI_W-1:0]            a_inc_hi;
-  logic [ KINDS-1:0]                          a_carry;
-  logic [ KINDS-1:0][  FRAC_W-1:0]            a_frac;
-  logic [ KINDS-1:0][         1:0][SUM_W-1:0] a_plain;
-  logic [ KINDS-1:0][         1:0][SUM_W-1:0] a_room;
-  logic [ KINDS-1:0][   SUM_W-1:0]            a_taken;
+  logic                                         a_valid;
+  logic [   PORTS-1:0]                          a_select;
+  logic                                         b_valid;
+  logic [  PORT_W-1:0]                          b_port;
+  logic [   PORTS-1:0]                          b_select;
+  logic [   KINDS-1:0][INC_HI_W-1:0]            b_inc_hi;
+  logic [   KINDS-1:0]                          b_carry;
+  logic [   KINDS-1:0][ BURST_W-1:0]            b_burst;
+  logic [   KINDS-1:0]                          b_nonzero;
+  logic [   KINDS-1:0][         1:0][SUM_W-1:0] b_plain;
+  logic [   KINDS-1:0][         1:0][SUM_W-1:0] b_room;
+  logic [   KINDS-1:0][   SUM_W-1:0]            b_floor;
+  logic [   KINDS-1:0][ SHAPE_W-1:0]            a_shape;
+  logic [   KINDS-1:0][   INT_W-1:0]            a_level;
+  logic [   KINDS-1:0][  FRAC_W-1:0]            a_frac_old;
+  logic [   OVH_W-1:0]                          a_overhead;
+  logic [AMOUNT_W-1:0]                          a_amount;
+  logic [   KINDS-1:0][INC_HI_W-1:0]            a_inc_hi;
+  logic [   KINDS-1:0]                          a_carry;
+  logic [   KINDS-1:0][  FRAC_W-1:0]            a_frac;
+  logic [   KINDS-1:0][         1:0][SUM_W-1:0] a_plain;
+  logic [   KINDS-1:0][         1:0][SUM_W-1:0] a_room;
+  logic [   KINDS-1:0][   SUM_W-1:0]            a_floor;
 
   assign a_valid = refresh_valid && int'(refresh_port) < PORTS;
 
@@ -183,28 +195,37 @@ module bqt_shp_port
     a_level    = '0;
     a_frac_old = '0;
     a_overhead = '0;
+    a_amount   = '0;
     for (int port = 0; port < PORTS; port++) begin
       if (a_select[port]) begin
         a_shape |= shape[port];
         a_level |= int_q[port];
         a_frac_old |= frac_q[port];
         a_overhead |= overhead[port];
+        a_amount |= charge_amount[port];
       end
     end
   end
 
-  // The whole-byte sums start from the level before this cycle's charges and
-  // are built for both values of the fractional carry, which comes late. The
-  // charges of this cycle on the port are kept apart and taken in stage B.
+  // The whole-byte sums start from the level less this cycle's charges on
+  // the port and are built for both values of the fractional carry, which
+  // comes late. Each mix of the charges gets its own adders, so no charge
+  // sum passes through a select before them. The charges of the next cycle
+  // are taken in stage B.
   always_comb begin
     for (int kind = 0; kind < KINDS; kind++) begin
-      logic [RATE_W+SHIFT-1:0] increment;
-      sum_t                    base;
-      sum_t                    step;
-      sum_t                    limit;
-      sum_t                    choice      [OPTIONS];
-      logic                    charge_hit;
-      logic                    xcharge_hit;
+      logic   [RATE_W+SHIFT-1:0] increment;
+      sum_t                      base;
+      sum_t                      step;
+      sum_t                      limit;
+      frame_t                    first;
+      frame_t                    second;
+      sum_t                      plain       [OPTIONS] [2];
+      sum_t                      room        [OPTIONS] [2];
+      sum_t                      floor_room  [OPTIONS];
+      logic   [             1:0] picked;
+      logic                      charge_hit;
+      logic                      xcharge_hit;
 
       increment = {a_shape[kind][BURST_W+:RATE_W], SHIFT'(0)};
       a_inc_hi[kind] = increment[FRAC_W+:INC_HI_W];
@@ -213,18 +234,24 @@ module bqt_shp_port
       base = widen(a_level[kind]);
       step = sum_t'({1'b0, a_inc_hi[kind]});
       limit = sum_t'({1'b0, a_shape[kind][BURST_W-1:0]});
-      for (int carry_in = 0; carry_in < 2; carry_in++) begin
-        a_plain[kind][carry_in] = base + step + sum_t'(carry_in);
-        a_room[kind][carry_in]  = base + step + sum_t'(carry_in) - limit;
+      for (int unsigned pick = 0; pick < OPTIONS; pick++) begin
+        first  = frame(pick[0], a_amount, '0);
+        second = frame(pick[1], AMOUNT_W'(xcharge_length), a_overhead);
+        for (int carry_in = 0; carry_in < 2; carry_in++) begin
+          plain[pick][carry_in] = less_frames(base + step + sum_t'(carry_in), first, second);
+          room[pick][carry_in] = less_frames(base + step + sum_t'(carry_in) - limit, first, second);
+        end
+        floor_room[pick] = less_frames(base - widen(INT_MIN), first, second);
       end
 
-      for (int unsigned pick = 0; pick < OPTIONS; pick++) begin
-        choice[pick] = frames_taken(frame(pick[0], charge_length, a_overhead),
-                                    frame(pick[1], xcharge_length, a_overhead));
-      end
       charge_hit = charge_valid && charge_kind[kind] && charge_port == refresh_port;
       xcharge_hit = xcharge_valid && xcharge_kind[kind] && xcharge_port == refresh_port;
-      a_taken[kind] = choice[option(charge_hit, xcharge_hit)];
+      picked = 2'(option(charge_hit, xcharge_hit));
+      for (int carry_in = 0; carry_in < 2; carry_in++) begin
+        a_plain[kind][carry_in] = plain[picked][carry_in];
+        a_room[kind][carry_in]  = room[picked][carry_in];
+      end
+      a_floor[kind] = floor_room[picked];
     end
   end
 
@@ -242,10 +269,9 @@ module bqt_shp_port
       b_select <= a_select;
       b_inc_hi <= a_inc_hi;
       b_carry  <= a_carry;
-      b_level  <= a_level;
       b_plain  <= a_plain;
       b_room   <= a_room;
-      b_taken  <= a_taken;
+      b_floor  <= a_floor;
       for (int kind = 0; kind < KINDS; kind++) begin
         b_burst[kind]   <= a_shape[kind][BURST_W-1:0];
         b_nonzero[kind] <= a_shape[kind][BURST_W+:RATE_W] != '0;
@@ -264,22 +290,23 @@ module bqt_shp_port
   } refresh_t;
 
   // Charges first, then the refresh, each with its own limit. The charges of
-  // stage A and of this cycle are taken together. A level that the first of
-  // them would hold at the floor stays below it after the second, so one
-  // floor test on the sum gives the same result. The limits are compared
-  // with the charges side by side rather than on the final level, and the
-  // sign of the unclamped sum gives the new ok bit.
-  function automatic refresh_t refresh_bucket(sum_t plain, sum_t room, sum_t floor_room,
-                                              sum_t taken, logic [INT_W-1:0] added,
-                                              logic [BURST_W-1:0] burst, logic nonzero);
+  // stage A are already off the sums, and those of this cycle are taken
+  // here. A level that the first of them would hold at the floor stays below
+  // it after the second, so one floor test on the total gives the same
+  // result. The limits are compared with the charges side by side rather
+  // than on the final level, and the sign of the unclamped sum gives the new
+  // ok bit.
+  function automatic refresh_t refresh_bucket(
+      sum_t plain, sum_t room, sum_t floor_room, frame_t first, frame_t second,
+      logic [INT_W-1:0] added, logic [BURST_W-1:0] burst, logic nonzero);
     refresh_t result;
     sum_t     remain;
     logic     excess;
     logic     below;
 
-    remain = plain - taken;
-    excess = room - taken >= 0;
-    below = floor_room - taken < 0;
+    remain = take_sum(plain, first, second);
+    excess = take_sum(room, first, second) >= 0;
+    below = take_sum(floor_room, first, second) < 0;
 
     result.clear = !below && excess;
     if (below) begin
@@ -293,51 +320,52 @@ module bqt_shp_port
     return result;
   endfunction
 
-  logic [OVH_W-1:0]            refresh_overhead;
-  logic                        refresh_charge_valid;
-  logic                        refresh_xcharge_valid;
-  logic [KINDS-1:0][INT_W-1:0] refresh_level;
-  logic [KINDS-1:0]            refresh_ok;
-  logic [KINDS-1:0]            refresh_clear;
+  logic [   OVH_W-1:0]            refresh_overhead;
+  logic [AMOUNT_W-1:0]            refresh_amount;
+  logic                           refresh_charge_valid;
+  logic                           refresh_xcharge_valid;
+  logic [   KINDS-1:0][INT_W-1:0] refresh_level;
+  logic [   KINDS-1:0]            refresh_ok;
+  logic [   KINDS-1:0]            refresh_clear;
 
   // Charges of the refreshed port
   assign refresh_charge_valid  = charge_valid && charge_port == b_port;
   assign refresh_xcharge_valid = xcharge_valid && xcharge_port == b_port;
 
-  // Only a charge of b_port is taken here, so its overhead is selected by the
-  // registered one-hot b_select and stays off the charge port's path.
+  // Only a charge of b_port is taken here, so its amount and overhead are
+  // selected by the registered one-hot b_select and stay off the charge
+  // port's path.
   always_comb begin
     refresh_overhead = '0;
+    refresh_amount   = '0;
     for (int port = 0; port < PORTS; port++) begin
       refresh_overhead |= b_select[port] ? overhead[port] : '0;
+      refresh_amount |= b_select[port] ? charge_amount[port] : '0;
     end
   end
 
   always_comb begin
     for (int kind = 0; kind < KINDS; kind++) begin
-      refresh_t             choice     [OPTIONS];
+      refresh_t             choice [OPTIONS];
       refresh_t             picked;
       sum_t                 plain;
       sum_t                 room;
-      sum_t                 floor_room;
       logic     [INT_W-1:0] added;
 
       plain = b_plain[kind][b_carry[kind]];
-      room = b_room[kind][b_carry[kind]];
-      floor_room = widen(b_level[kind]) - widen(INT_MIN);
+      room  = b_room[kind][b_carry[kind]];
       added = INT_W'(b_inc_hi[kind]) + INT_W'(b_carry[kind]);
 
       for (int unsigned pick = 0; pick < OPTIONS; pick++) begin
         choice[pick] = refresh_bucket(
           plain,
           room,
-          floor_room,
-          b_taken[kind] + frames_taken(
-            frame(
-              pick[0] && charge_kind[kind], charge_length, refresh_overhead
-            ),
-            frame(
-              pick[1] && xcharge_kind[kind], xcharge_length, refresh_overhead)
+          b_floor[kind],
+          frame(
+            pick[0] && charge_kind[kind], refresh_amount, '0
+          ),
+          frame(
+            pick[1] && xcharge_kind[kind], AMOUNT_W'(xcharge_length), refresh_overhead
           ),
           added,
           b_burst[kind],
@@ -372,10 +400,10 @@ module bqt_shp_port
           choice[pick] = charge_bucket(
             int_q[port][kind],
             frame(
-              pick[0], charge_length, overhead[port]
+              pick[0], charge_amount[port], '0
             ),
             frame(
-              pick[1], xcharge_length, overhead[port])
+              pick[1], AMOUNT_W'(xcharge_length), overhead[port])
           );
         end
 
