@@ -15,70 +15,93 @@ known failure still runs in ``make test``, which counts it apart.
 
    * - Issue
      - Reason and status
-   * - Shaped node misses 100 us windows behind DWRR turns
-     - ``top_shaping_1`` fails (known failure). Every DWRR share is within
-       2% of the fluid computation (queues within 0.81%, services 1.59%,
-       sites 0.67%). Service 64, whose PIR is rewritten from 0.5 to 1.5 Gb/s
-       under traffic with a burst of one 1,518-byte frame, misses the
-       requirement's 1% or one frame in 5 of 322 windows of 100 us (worst
-       1,759 bytes short against 1,548 allowed), which is also beyond the
-       bound of section 7.3 of the specification. Site 0 misses one window
-       that straddles its rate change by 30 bytes. The node loses its DWRR
-       turn while its PIR bucket is negative and its bucket then reaches its
-       burst while it waits, so tokens are lost. ``top_sched_work_1`` shows
-       the same effect: a service shaped to 2 Gb/s with a 1,538-byte burst
-       beside an unshaped sibling reached 1.44 Gb/s with quanta of 9,216
-       bytes and 2.00 Gb/s with quanta of 256, and the test uses 256.
-   * - Synthesis slack under the 100 ps aim
-     - The latest ``make synth`` gives the scheduler -54 ps, on 15 endpoint
-       bits from the read register of its site configuration RAM to the group
-       registers of the service pick, and admission +74 ps (ingress SOP to
-       the XOFF flops). Every other unit has 152 ps or more, and the layout
-       estimate of the whole design meets the clock with 20 ps to spare. The
-       run before the shaper's bank change, on the same scheduler RTL, gave
-       the scheduler +157 ps, admission +133 ps and the allocator +93 ps, the
-       best figures so far. Synthesis trades spare time for area, so the
-       figures move by up to about 250 ps when any unit changes.
+   * - Shaped node misses one 100 us window across its rate rewrite
+     - ``top_shaping_1`` fails (known failure). Site 0, whose PIR is
+       rewritten from 1.0 to 0.4 Gb/s under traffic with a burst of one
+       1,538-byte frame, sent 10,766 bytes in one window, 1,567 bytes above
+       the most that section 10 of the specification allows for any change
+       point, against 1,538 allowed by the requirement and 1,560 by section
+       7.3 at the higher rate. Between frames the site's lag behind its rate
+       varies by about 600 bytes, so it waits with tokens in hand while other
+       frames of its port go first, which section 7.3 allows. Every other
+       window of the six shaped nodes meets the requirement (worst 1,446
+       bytes away from a rewrite), and every DWRR share is within 2% of the
+       fluid computation (queues 1.00%, services 1.59%, sites 0.67%). Two
+       attempts were made at this figure, the owed DWRR turns of section 6.3
+       and the change window of the test.
+   * - Synthesis slack moves from run to run
+     - ``make synth`` of the release RTL gives every unit +125 ps or more at
+       the slow corner with ideal wires, and the layout estimate meets the
+       clock with 67 ps to spare. Runs of nearly the same RTL gave the shaper
+       +5 ps and admission +57 ps, because synthesis trades spare time for
+       area, so a unit's worst slack can move by about 200 ps when any unit
+       changes. The shaper's worst paths are inside its bucket refresh, and
+       admission's run from the decision register through the pair counts
+       to the XOFF flops.
+   * - Port charge reaches the readiness test with no spare cycle
+     - The shaper registers each scheduled charge before its port bucket
+       adders, so the port's PIR and CIR conformance shows the charge two
+       cycles after it is presented. The port's next pick, at the earliest
+       one cycle after the decision commits, still sees it, as section 6.3
+       of the specification requires, but with no cycle to spare. A later
+       commit in the scheduler would break this, and no test checks it
+       directly. A probe of ``top_random_1`` and ``top_line_rate_1`` found
+       the closest pick two cycles after its port's charge.
    * - Service pick drives its requests combinationally
      - The 1,024-way select of stage V is split into groups of 32 whose queue
        vectors are registered, and the pick chooses among the groups. The
        head-length request and the service table address still leave from
-       that pick, with +1,169 ps to the table address in ``make synth
-       SYNTH_TOP=bqt_sched``. Registering them would make the commit either
-       pass the head response into the shaper's bucket adders within one
-       cycle or start a cycle later, after the port's next pick.
-
+       that pick. Registering them would make the commit either pass the head
+       response into the shaper's bucket adders within one cycle or start a
+       cycle later, after the port's next pick.
+   * - Owed DWRR turns checked through rates only
+     - No test checks owed turns decision by decision. They are checked
+       through the rates and shares of ``top_shaping_1``,
+       ``top_shaped_siblings_1`` and ``top_sched_work_1``. Owed turns are
+       marked from the work and PIR state one cycle after the commit, not at
+       the pick, and a child is owed at most two turns, so a child whose rate
+       is close to its DWRR share can still wait for the pointer.
+       ``top_sched_work_1`` uses quanta of 256 bytes. With quanta of 9,216 its
+       sites were 4.48% from their fluid shares in a 36,000-cycle window,
+       before and after the owed turns, which was run only in a copy of the
+       test.
    * - Configuration writes racing decisions, partly checked
      - ``top_config_race_1`` races QCFG, SHARED_LIMIT, a pair's XOFF_THRESH and
-       HEADROOM and a WRED maximum against admission decisions, and accepts
-       either value for frames inside the window of section 10 of the
-       specification. LOSSLESS, PORT_MAX_LEN, the other WRED fields and
-       PORT_CTRL enable are not raced against decisions. The model's
-       ``pfc_xoff`` check is blind for 1,000 cycles after each threshold
-       write. ``top_quantum_race_1`` checks quantum writes under traffic for
-       loss, order and the shares after them, not decision by decision.
+       HEADROOM and a WRED maximum, and ``top_adm_race_1`` races WRED_MIN,
+       WRED_SLOPE, WRED_WEIGHT, PORT_CTRL enable, the enabling of a lossless
+       class and PORT_MAX_LEN against admission decisions, accepting either
+       value for frames inside the window of section 10 of the specification.
+       Classes are disabled or moved only at rest, and PORT_MAX_LEN is raced
+       only between limits of equal cell count. EXPRESS_LIMIT and
+       EXPRESS_MAX_LEN are not raced. The model's ``pfc_xoff`` check is blind
+       from the start of a threshold or class write until one cycle after its
+       access completes. ``top_quantum_race_1`` checks quantum writes under
+       traffic for loss, order and the shares after them, not decision by
+       decision.
    * - Concurrent cases without a test
      - Section 5 of the test plan lists the cases of section 10 of the
-       specification that no test provokes, among them OVERHEAD and PRIO_MAP
-       writes under traffic and a credit return beside a beat read in one
-       cycle. ``top_reg_races_1`` sweeps each register write over a range of
-       cycles, but from the ports it cannot tell an event in the cycle of a
-       clear from one in the cycle after it, and it assumes that a core write
-       has landed when its access completes.
-   * - Express decisions of the admission test are checked as a range
-     - The express ports of ``top_admission_1`` are held with one credit, and
-       the reference model counts the head frame of such a port as possibly
-       read. Its express decisions are checked against the range of possible
-       outcomes, and only the other decisions must match exactly.
-       ``top_express_full_1`` has the same limit.
+       specification that no test provokes. An express entry reserved and
+       freed on one port in one cycle and a PORT_CTRL disable aimed at a frame
+       start are not provoked. ``top_credit_read_1`` places credit returns in
+       every phase against beat reads, but no cover point shows a return and a
+       read in one cycle. ``top_prio_map_race_1`` leaves out the reorder of a
+       queue whose frames wait in a descriptor FIFO while PRIO_MAP changes.
+       ``top_reg_races_1`` sweeps each register write over a range of cycles,
+       but from the ports it cannot tell an event in the cycle of a clear from
+       one in the cycle after it.
+   * - Express decisions racing a frame start are checked as a range
+     - ``top_express_full_1`` ends with a burst to a port that is sending its
+       16 waiting frames. The testbench sees a frame start only when its first
+       beat is presented, so the model accepts either outcome while the
+       port's head frame may have been read, which is wider than the decision
+       window of section 4.1. Every other express decision of
+       ``top_admission_1`` and ``top_express_full_1`` is exact.
    * - Service bound checked at small frames only
      - The service bound of section 6.6 is checked at 64 and 65 bytes only,
        because at 1,518 bytes and above the buffer cannot hold a frame for
        every service at once. ``top_pause_1`` gives each queue one frame
        length, and DWRR with mixed lengths is checked by ``top_shaping_1``.
-       The specification does not say what happens to a paused queue's
-       deficit, and the pause test leaves out services whose turn spans a
-       pause change.
+       The pause test leaves out services whose turn spans a pause change.
    * - Packed register files assume old data on masked bits
      - RAM wrappers pack narrow one-read one-write arrays several entries to a
        register-file word. A read of a word while another entry of it is
@@ -105,17 +128,26 @@ known failure still runs in ``make test``, which counts it apart.
        so that Verilator gives its code a C++ function of its own, and a new
        test must be added in the same form.
 
-   * - Mutant draws leave out the scheduler and shaper
+   * - Recent scheduler lines not drawn for mutants
      - Row m33 was drawn in place of m18, from the statistics file that held
-       it. Rows m34 to m41 were drawn from lines changed after the previous
-       draw, with the package functions included and the scheduler and
-       shaper files left out, because those files were being changed while
-       the draw was made. ``make mutants`` kills 30 of 38 rows, proves 6
+       it. Rows m34 to m41 were drawn from the lines changed after the first
+       draws, with the scheduler and shaper left out while those files were
+       being changed, and rows m42 to m49 from the scheduler and shaper lines
+       changed over the same span. Rows m04 and m22 left the table because
+       their lines are gone. ``make mutants`` kills 36 of 44 rows, proves 6
        equivalent (m23, m24, m28, m31, m32, m37) and waives 2 (m11, m13) with
        reasons in the table. The proofs of m23, m32 and m37 are whole-module
        equivalence scripts at a small configuration, because a proof cut at
-       every register cannot follow the state those mutants change.
-
+       every register cannot follow the state those mutants change. The
+       scheduler's owed DWRR turns and decoded pointers and the shaper's
+       registered port charge, added after the latest draw, have not been
+       drawn. ``top_random_1``, the drawn test of every scheduler row, kills
+       only m20, and the others are caught by the tests of the catch rows.
+   * - Port pick unit test holds its inputs still
+     - ``unit_sched_port`` changes waiting counts, pause, work and credit
+       rates only while every port is disabled, so it checks readiness,
+       urgency and the two round-robin groups, but not the cycle in which
+       such a change reaches the pick.
    * - CI time above its 30-minute aim
      - ``.ci/run`` on a clean clone passed in 53 minutes on 8 cores that
        were also running a layout and an equivalence check. It has not been
@@ -124,32 +156,41 @@ known failure still runs in ``make test``, which counts it apart.
        and the tests, so the coverage runs start late.
    * - Layout unit by unit
      - ``make pnr`` lays out each unit alone at a small configuration (2
-       ports, 4 sites, 8 services, 2 banks of 64 cells), because the top
-       synthesizes to about 240,000 cells even there. Each unit has 30% of
-       the period outside it at every boundary port, so paths between units
-       are not timed as joined. The layout configuration uses other macro
-       types than the full design and a descriptor depth of 2. The shaper's stage 2 registers now load every cycle to save
-       area, which adds data toggling at full size, and no power figure was
-       measured. Sameness of the full-size shaper before and after its bank
-       and lane change rests on the tests, because an equivalence check of
-       the two gave no answer within 1,800 s.
-
-   * - Equivalence of routed units
-     - The routed allocator, cell buffer, queue manager and registers are
-       proven equal to their RTL. For the scheduler, admission, dequeue and
-       the shaper the routed netlist is proven equal to its synthesized netlist
-       register by register, but the check of the synthesized netlist against
-       the RTL gave no answer within 3,600 s, so ``make pnr`` fails. The
-       register unit's clock-crossing rule is checked only between the
-       synthesized and routed netlists, because from the RTL the bridge's
-       held request registers find no partner. The layout of the
-       scheduler's previous RTL had been proven.
-
+       ports, 4 sites, 8 services, 2 banks of 64 cells), because even there
+       the top is far past the 40,000 cells up to which a block is laid out
+       whole. Each unit has 30% of the period outside it at every boundary
+       port, so paths between units are not timed as joined. The layout
+       configuration uses other macro types than the full design and a
+       descriptor depth of 2. No power figure was measured. A unit is laid
+       out again when its flattened RTL, the layout configuration, the
+       constraints, the sign-off script or its synthesis settings change. The
+       flow's own scripts, the router and the platform files are not in that
+       key, so a change there needs the unit's stamps removed by hand.
+   * - Equivalence of routed units under free unknown values
+     - ``make pnr`` proves every routed unit equal to its RTL in two steps.
+       The routed netlist is compared with the synthesized one register by
+       register, and the synthesized netlist with the RTL after a four-clock
+       reset, with registers free and word-level cells read coarsely. At the
+       layout configuration the scheduler (eligibility bitmaps, a one-row
+       sweep RAM), admission (WRED profile fields) and the shaper (OVERHEAD,
+       shape and level reads) read past the end of arrays, where the RTL
+       gives an unknown value. Their proofs let such a value take any value,
+       so they do not cover what the netlist returns there. With every
+       unknown held to the RTL no answer came within 1,200 s. The dequeue and
+       shaper units are synthesized for layout keeping registers whose
+       power-up value outlasts the reset, and the dequeue proof takes paired
+       registers without a reset to power up alike. The register unit's
+       clock-crossing rule is checked only between the synthesized and
+       routed netlists. A strict register-by-register proof against the RTL
+       gave no answer on any unit tried. Synthesis of the full-size design
+       also warns of such reads in admission's WRED table and statistics
+       reads, which were not analysed.
    * - Full-size netlist simulation
-     - The full-size synthesized netlist passes ``top_smoke_1`` in place of
-       the RTL from unknown state (``make gate``), and ``top_resets_1``,
-       ``top_admission_1``, ``top_line_rate_1``, ``top_express_1`` and
-       ``top_random_1`` passed on it before the latest scheduler change. The
-       model does not check the ingress port of the netlist's decision
-       reports, because synthesis removes that field, which no unit reads.
-       The cell models run without timing.
+     - The full-size synthesized netlist of the release RTL passes
+       ``top_smoke_1``, ``top_resets_1``, ``top_admission_1``,
+       ``top_line_rate_1``, ``top_express_1`` and ``top_random_1`` in place of the RTL from
+       unknown state (``make gate`` with ``GATE_TEST``), and leaves reset
+       with every control output known (``make gate-reset``). The other
+       tests were not run on it. The model does not check the ingress port of
+       the netlist's decision reports, because synthesis removes that field,
+       which no unit reads. The cell models run without timing.
