@@ -149,11 +149,10 @@ known failure still runs in ``make test``, which counts it apart.
        urgency and the two round-robin groups, but not the cycle in which
        such a change reaches the pick.
    * - CI time above its 30-minute aim
-     - ``.ci/run`` on a clean clone passed in 53 minutes on 8 cores that
-       were also running a layout and an equivalence check. It has not been
-       timed on an idle machine. The Verilator build of the top-level
+     - ``.ci/run`` on a clean clone of the release passed in 39 minutes on 8
+       cores that ran nothing else. The Verilator build of the top-level
        coverage testbench shares the job slots with the proofs, the mutants
-       and the tests, so the coverage runs start late.
+       and the tests, so the coverage runs start late and finish last.
    * - Layout unit by unit
      - ``make pnr`` lays out each unit alone at a small configuration (2
        ports, 4 sites, 8 services, 2 banks of 64 cells), because even there

@@ -157,7 +157,7 @@ long` runs the full-length tests, which `make test` runs in shortened form.
 | Routed netlist equal to its RTL | proven for every unit | 8 of 8, the scheduler, admission and shaper with the RTL's unknown values left free (known issue) | `pnr` |
 | Full-size synthesized netlist in the top-level testbench, from unknown state | passes one top-level test | `top_smoke_1` passes (74 s, peak 1.5 GB), and `top_resets_1`, `top_admission_1`, `top_line_rate_1`, `top_express_1` and `top_random_1` pass | `gate` (`GATE_TEST`) |
 | Full-size synthesized top leaves reset from unknown state | every control output known | known on every edge after the reset synchronizers, 8,306 core and 2,238 APB edges | `gate-reset` |
-| RTL lines and branches under Verilator | 90% each | 99.2% and 97.9% | `coverage` |
+| RTL lines and branches under Verilator | 90% each | 99.2% and 98.0% | `coverage` |
 | Cover points of the test plan | every point hit | 83 of 83 | `coverage` |
 
 `make pnr` passed on the release RTL. Every unit was laid out from it, every
