@@ -297,6 +297,8 @@ package bqt_cls_pkg;
 
   // Police window
   localparam logic [15:0] CLS_PROF_BASE   = 16'h0000;
+  localparam logic [15:0] CLS_LEVEL_C     = 16'h2000;
+  localparam logic [15:0] CLS_LEVEL_P     = 16'h2004;
   localparam logic [15:0] CLS_SPOL_BASE   = 16'h4000;
   localparam logic [15:0] CLS_CPOL_BASE   = 16'h8000;
 
