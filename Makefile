@@ -178,3 +178,17 @@ elab:
 
 clean:
 	rm -rf $(BUILD)
+
+# ============================================================================
+# Classifier reference model
+# ============================================================================
+
+CLS_MODEL_C := dv/cls/model/bqt_cls_model.c
+
+.PHONY: model-cls-test
+
+model-cls-test:
+	@mkdir -p $(BUILD)
+	$(CC) -std=c99 -pedantic -O2 -flto -Wall -Wextra -Werror -Idv/cls/model -Isw \
+	  $(CLS_MODEL_C) dv/cls/model/bqt_cls_model_test.c -o $(BUILD)/bqt_cls_model_test
+	$(BUILD)/bqt_cls_model_test
