@@ -112,6 +112,16 @@ package bqt_cls_pkg;
     return (entries > 1) ? $clog2(entries) : 1;
   endfunction
 
+  // Frame buffer address a number of beats further around the ring. Both the
+  // address and the step are below cfg.buffer_beats.
+  function automatic logic [BEATS_W-1:0] buffer_add(bqt_cls_cfg_t cfg, logic [BEATS_W-1:0] addr,
+                                                    logic [BEATS_W-1:0] step);
+    logic [BEATS_W:0] sum;
+    sum = {1'b0, addr} + {1'b0, step};
+    if (sum >= (BEATS_W + 1)'(cfg.buffer_beats)) sum = sum - (BEATS_W + 1)'(cfg.buffer_beats);
+    return BEATS_W'(sum);
+  endfunction
+
   // ==========================================================================
   // Enumerations
   // ==========================================================================
