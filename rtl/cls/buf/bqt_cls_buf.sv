@@ -84,7 +84,7 @@ module bqt_cls_buf
   // A one-beat frame offered right after a last beat waits a cycle, so that
   // last beats are at least a slot apart. Discarded beats need no space.
   assign s_axis_tready = core_ready && !(buffer_full && !discard) && !(records_full && first) &&
-      !(hdr_valid_q && s_axis_tlast);
+      !(hdr_valid_q && s_axis_tvalid && s_axis_tlast);
 
   assign accept = s_axis_tvalid && s_axis_tready;
   assign sop = accept && first;
