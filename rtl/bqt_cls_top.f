@@ -7,6 +7,7 @@ common/bqt_ram_1r1w.sv
 regs/bqt_regs_apb.sv
 cls/buf/bqt_cls_buf.sv
 cls/parse/bqt_cls_parse.sv
+cls/lookup/bqt_cls_lookup_table.sv
 cls/lookup/bqt_cls_lookup.sv
 cls/police/bqt_cls_police.sv
 cls/egress/bqt_cls_egress.sv
