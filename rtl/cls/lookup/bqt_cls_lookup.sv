@@ -176,19 +176,29 @@ module bqt_cls_lookup
     source_e               source;
   } work_t;
 
-  logic      [STAGES:1] stage_valid;
-  work_t     [STAGES:1] stage;
-  work_t     [STAGES:1] stage_next;
-  work_t                arrival;
+  logic      [ STAGES:1] stage_valid;
+  work_t     [ STAGES:1] stage;
+  work_t     [ STAGES:1] stage_next;
+  work_t                 arrival;
 
   // Registered outputs of the three tables, one cycle after each read
-  flow_row_t            flow_row_q;
-  service_t             service_q;
-  cos_t                 cos_q;
+  flow_row_t             flow_row_q;
+  service_t              service_q;
+  cos_t                  cos_q;
 
   // ==========================================================================
   // Arrival: port registers, key and hash
   // ==========================================================================
+
+  logic      [SET_W-1:0] outer_hash;
+  logic      [SET_W-1:0] inner_hash;
+
+  assign outer_hash = parsed.fields.outer_tag ? key_hash(
+      {(KEY_MODE_W + PORT_W)'(0), parsed.fields.outer_vid, VID_W'(0)}
+  ) : '0;
+  assign inner_hash = parsed.fields.inner_tag ? key_hash(
+      {(KEY_MODE_W + PORT_W + VID_W)'(0), parsed.fields.inner_vid}
+  ) : '0;
 
   always_comb begin
     logic              [      PORT_W-1:0] port;
@@ -219,7 +229,13 @@ module bqt_cls_lookup
     arrival.frame = parsed.frame;
     arrival.fields = parsed.fields;
     arrival.key = {mode, port, outer_vid, inner_vid};
-    arrival.hash = key_hash(arrival.key);
+
+    // The CRC is linear, so the VID terms are hashed before the port's mode
+    // is known and only then selected, which keeps the port register mux out
+    // of the XOR trees.
+    arrival.hash = key_hash({mode, port, (2 * VID_W)'(0)});
+    if (mode != KEY_PORT) arrival.hash ^= outer_hash;
+    if (mode == KEY_OUTER_INNER) arrival.hash ^= inner_hash;
     arrival.miss_drop = ctrl.miss_drop;
     arrival.default_service = ctrl.default_service;
 
