@@ -55,7 +55,7 @@ module bqt_cls_lookup
   localparam int unsigned DSCP_CODES = 2 ** DSCP_W;
   localparam int unsigned DSCP_PER_WORD = 8;
 
-  localparam logic [9:0] CRC_POLY = 10'h233;
+  localparam logic [SET_W-1:0] CRC_POLY = SET_W'('h233);
 
   // ==========================================================================
   // Table formats
@@ -131,7 +131,7 @@ module bqt_cls_lookup
   endfunction
 
   // ==========================================================================
-  // Port registers
+  // Port settings in flops
   // ==========================================================================
 
   port_ctrl_t [PORTS-1:0]                             port_ctrl;
@@ -649,7 +649,7 @@ module bqt_cls_lookup
   end
 
   // ==========================================================================
-  // Port registers
+  // Port setting writes
   // ==========================================================================
 
   logic flop_write;
@@ -833,7 +833,7 @@ module bqt_cls_lookup
 
   bqt_cls_lookup_csr_bound :
   assert property (@(posedge clk) disable iff (!rst_n) csr_wait <= 3'd4)
-  else $error("bqt_cls_lookup: register access open for more than five cycles");
+  else $error("bqt_cls_lookup: answer later than five cycles after the request");
 `endif
 
 endmodule
