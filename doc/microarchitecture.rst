@@ -55,8 +55,8 @@ with the modules they contain.
        FIFO and output register, credits and port enables
    * - ``bqt_regs``
      - ``u_regs``
-     - ``bqt_regs_apb``, ``bqt_regs_bridge``, ``bqt_regs_stats``,
-       ``bqt_regs_qcount``
+     - ``bqt_regs_apb``, ``bqt_regs_cross``, ``bqt_regs_bridge``,
+       ``bqt_regs_stats``, ``bqt_regs_qcount``
      - APB slave, clock-domain bridge, window decode, statistics
 
 The units exchange the structs of ``bqt_pkg``. Every struct that carries a

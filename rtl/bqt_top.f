@@ -34,6 +34,7 @@ deq/bqt_deq_egress.sv
 deq/bqt_deq_csr.sv
 deq/bqt_deq.sv
 regs/bqt_regs_apb.sv
+regs/bqt_regs_cross.sv
 regs/bqt_regs_bridge.sv
 regs/bqt_regs_qcount.sv
 regs/bqt_regs_stats.sv
