@@ -5,10 +5,13 @@ common/bqt_reset_sync.sv
 common/bqt_ram_sp.sv
 common/bqt_ram_1r1w.sv
 regs/bqt_regs_apb.sv
+regs/bqt_regs_cross.sv
 cls/buf/bqt_cls_buf.sv
 cls/parse/bqt_cls_parse.sv
 cls/lookup/bqt_cls_lookup.sv
 cls/police/bqt_cls_police.sv
 cls/egress/bqt_cls_egress.sv
+cls/regs/bqt_cls_regs_port.sv
+cls/regs/bqt_cls_regs_svc.sv
 cls/regs/bqt_cls_regs.sv
 cls/top/bqt_cls_top.sv
