@@ -25,3 +25,7 @@ SIM_FAIL_LINE := ^(ERROR|FATAL):
 MACRO_MODELS := $(wildcard dv/macros/*.v)
 syn_elab = $(SYN) lint --top bqt_top --rules chip --no-latches \
            $(foreach m,$(MACRO_MODELS),--ours $(m)) -F rtl/bqt_top.f
+
+# Structural check of the classifier
+syn_elab_cls = $(SYN) lint --top bqt_cls_top --rules chip --no-latches \
+               $(foreach m,$(MACRO_MODELS),--ours $(m)) -F rtl/bqt_cls_top.f
