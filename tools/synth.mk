@@ -39,26 +39,40 @@ SYNTH_MACRO_LIBS = $(foreach macro,$(SYNTH_MACROS),$(SYNTH_LIB_DIR)/$(macro).lib
 # Same list as the platform's DONT_USE_CELLS
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# Classifier top
+SYNTH_CLS_DIR  ?= build/synth_cls
+SYNTH_CLS_SDC  ?= syn/bqt_cls_top.sdc
+SYNTH_CLS_LIST ?= rtl/bqt_cls_top.f
+
 # ============================================================================
 # Synthesis
 # ============================================================================
 
-SYNTH = $(SYNTH_TOOL) tools/synth.tcl \
-    -top $(SYNTH_TOP) \
-    -list $(SYNTH_LIST) \
-    -sdc $(SYNTH_SDC) \
+# Command for $(1) top, $(2) file list, $(3) constraints, $(4) output folder
+synth_run = $(SYNTH_TOOL) tools/synth.tcl \
+    -top $(1) \
+    -list $(2) \
+    -sdc $(3) \
     -libs "$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" \
     -dont "$(SYNTH_DONT_USE)" \
-    -out $(SYNTH_DIR) \
+    -out $(4) \
     -threads $(SYNTH_THREADS) \
     -paths $(SYNTH_PATHS)
 
-.PHONY: synth
+# Recipe for $(1) top, $(2) file list, $(3) constraints, $(4) output folder
+define synth_recipe
+	@test -d $(SYNTH_LIB_DIR) || { echo "$@: no libraries in '$(SYNTH_LIB_DIR)', set FLOW_HOME"; exit 1; }
+	@mkdir -p $(4)
+	@echo "$@: $(2) into $(4), log in $(4)/synth.log"
+	@$(call synth_run,$(1),$(2),$(3),$(4)) > $(4)/synth.log 2>&1 || { tail -20 $(4)/synth.log; exit 1; }
+	@grep -e FLOW-040 -e FLOW-042 $(4)/synth.log || true
+	@cat $(4)/summary.txt
+endef
+
+.PHONY: synth synth-cls
 
 synth: $(SYNTH_LIST)
-	@test -d $(SYNTH_LIB_DIR) || { echo "synth: no libraries in '$(SYNTH_LIB_DIR)', set FLOW_HOME"; exit 1; }
-	@mkdir -p $(SYNTH_DIR)
-	@echo "synth: $(SYNTH_LIST) into $(SYNTH_DIR), log in $(SYNTH_DIR)/synth.log"
-	@$(SYNTH) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
-	@grep -e FLOW-040 -e FLOW-042 $(SYNTH_DIR)/synth.log || true
-	@cat $(SYNTH_DIR)/summary.txt
+	$(call synth_recipe,$(SYNTH_TOP),$(SYNTH_LIST),$(SYNTH_SDC),$(SYNTH_DIR))
+
+synth-cls: $(SYNTH_CLS_LIST)
+	$(call synth_recipe,bqt_cls_top,$(SYNTH_CLS_LIST),$(SYNTH_CLS_SDC),$(SYNTH_CLS_DIR))

@@ -1,6 +1,6 @@
 # ============================================================================
 # synth.tcl
-# gatesyn script for full-size bqt_top synthesis
+# gatesyn script for full-size synthesis of either top
 # ============================================================================
 
 # Arguments, as -name value pairs
@@ -22,16 +22,26 @@ foreach {name value} $argv {
 set top     [dict get $options -top]
 set out_dir [dict get $options -out]
 
-# Instance and module of every unit kept apart
-set units {
-  u_adm     bqt_adm
-  u_calloc  bqt_calloc
-  u_cbuf    bqt_cbuf
-  u_qm      bqt_qm
-  u_sched   bqt_sched
-  u_shp     bqt_shp
-  u_deq     bqt_deq
-  u_regs    bqt_regs
+# Instance and module of every unit kept apart, by top
+set units_by_top {
+  bqt_top {
+    u_adm     bqt_adm
+    u_calloc  bqt_calloc
+    u_cbuf    bqt_cbuf
+    u_qm      bqt_qm
+    u_sched   bqt_sched
+    u_shp     bqt_shp
+    u_deq     bqt_deq
+    u_regs    bqt_regs
+  }
+  bqt_cls_top {
+    u_buf     bqt_cls_buf
+    u_parse   bqt_cls_parse
+    u_lookup  bqt_cls_lookup
+    u_police  bqt_cls_police
+    u_egress  bqt_cls_egress
+    u_regs    bqt_cls_regs
+  }
 }
 
 # ============================================================================
@@ -118,8 +128,9 @@ foreach define $defines {
 read_rtl {*}$read_options $files
 
 # A unit synthesized alone keeps no hierarchy and reports under "top"
-if {$top ne "bqt_top"} {
-  set units {}
+set units {}
+if {[dict exists $units_by_top $top]} {
+  set units [dict get $units_by_top $top]
 }
 if {[dict size $units]} {
   set_keep_hierarchy {*}[dict values $units]
@@ -159,10 +170,10 @@ report_checks -path_count 1000 -format end  > $out_dir/reports/endpoints.txt
 
 # The constraints bound every path between the two clocks by a maximum
 # delay. A direction with no timed path means that the bound is gone, which
-# fails the run rather than leaving the crossing unchecked. Only the whole
-# design and the register unit have both clocks.
+# fails the run rather than leaving the crossing unchecked. Only the two tops
+# and their register units have both clocks.
 set crossings {}
-if {$top in {bqt_top bqt_regs}} {
+if {$top in {bqt_top bqt_regs bqt_cls_top bqt_cls_regs}} {
   set crossings {
     pclk clk
     clk  pclk
