@@ -95,7 +95,7 @@ LONG_NAMES := $(patsubst LONG_%,%,$(filter LONG_%,$(.VARIABLES)))
 TOP_NAMES  := $(patsubst TOP_%,%,$(filter TOP_%,$(.VARIABLES)))
 RESULTS    := $(UNIT_NAMES:%=$(LOG)/unit_%.result) $(TOP_NAMES:%=$(LOG)/top_%.result)
 
-.PHONY: all ci lint lint-verilator lint-slang frames-check test long elab clean
+.PHONY: all ci lint lint-verilator lint-slang lint-cls frames-check test long elab elab-cls clean
 
 all: lint elab frames-check test
 
@@ -112,7 +112,7 @@ ci:
 # Lint
 # ============================================================================
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-cls
 
 lint-verilator:
 	verilator --lint-only -Wall rtl/bqt_lint.vlt -F rtl/bqt_top.f \
@@ -120,6 +120,11 @@ lint-verilator:
 
 lint-slang:
 	slang -F rtl/bqt_top.f -F dv/macros/macros.f --top bqt_top
+
+lint-cls:
+	verilator --lint-only -Wall rtl/bqt_cls_lint.vlt -F rtl/bqt_cls_top.f \
+	  -F dv/macros/macros.f --top-module bqt_cls_top
+	slang -F rtl/bqt_cls_top.f -F dv/macros/macros.f --top bqt_cls_top
 
 # ============================================================================
 # Tests
@@ -171,10 +176,15 @@ $(LOG)/long_%.result:
 # Structural check
 # ============================================================================
 
-elab:
+elab: elab-cls
 	@mkdir -p $(LOG)
 	@$(syn_elab) > $(LOG)/elab.log 2>&1 || (tail -20 $(LOG)/elab.log; false)
 	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+elab-cls:
+	@mkdir -p $(LOG)
+	@$(syn_elab_cls) > $(LOG)/elab_cls.log 2>&1 || (tail -20 $(LOG)/elab_cls.log; false)
+	@echo "elab-cls: no latch, loop, undriven or multiply driven net"
 
 clean:
 	rm -rf $(BUILD)
