@@ -302,9 +302,10 @@ decided and leave, and the buffer holds a frame of maximum length.
 After the post-reset sweep, ``s_axis_tready`` is low in a cycle when any of the
 following holds, and high otherwise:
 
-- the buffer has no free beat;
-- all records are held by frames (this includes a frame being received, so
-  its later beats can wait too);
+- the buffer has no free beat and the beat offered would be written (the
+  beats of a too-long frame past its limit are accepted without space);
+- all records are held by frames and the beat offered is a SOP (a frame being
+  received already holds its record, so its later beats never wait for one);
 - a last beat was accepted in the previous cycle and the beat offered is also
   a last beat (a frame of one beat).
 
