@@ -10,7 +10,8 @@ module bqt_regs_apb
     /* verilator lint_off UNUSEDPARAM */
     parameter bqt_cfg_t CFG       = BQT_CFG_FULL,
     /* verilator lint_on UNUSEDPARAM */
-    parameter type      csr_req_t = bqt_csr_req_t
+    parameter type      csr_req_t = bqt_csr_req_t,
+    parameter logic [CSR_DATA_W-1:0] ID_VALUE = BQT_ID_VALUE
 ) (
     input logic pclk,
     input logic presetn,
@@ -109,7 +110,7 @@ module bqt_regs_apb
         REG_ID[15:2]: begin
           local_hit   = 1'b1;
           local_error = pwrite;
-          local_rdata = BQT_ID_VALUE;
+          local_rdata = ID_VALUE;
         end
         REG_STATUS[15:2]: begin
           local_hit   = 1'b1;

@@ -70,14 +70,14 @@ module bqt_cls_regs
   logic                      cross_error;
   logic                      cross_ready;
   logic                      cross_ready_echo;
-  logic     [CSR_DATA_W-1:0] apb_rdata;
   logic                      unused_apb;
 
   // Every write writes the whole word, and protection is not checked
   assign unused_apb = ^{pstrb, pprot};
 
   bqt_regs_apb #(
-      .csr_req_t(csr_req_t)
+      .csr_req_t(csr_req_t),
+      .ID_VALUE (CLS_ID_VALUE)
   ) u_apb (
       .pclk            (pclk),
       .presetn         (presetn),
@@ -87,7 +87,7 @@ module bqt_cls_regs
       .paddr           (paddr),
       .pwdata          (pwdata),
       .pready          (pready),
-      .prdata          (apb_rdata),
+      .prdata          (prdata),
       .pslverr         (pslverr),
       .cross_req       (cross_req),
       .cross_state     (cross_state),
@@ -96,10 +96,6 @@ module bqt_cls_regs
       .cross_ready     (cross_ready),
       .cross_ready_echo(cross_ready_echo)
   );
-
-  // The shared APB slave answers ID with the traffic manager's value, so the
-  // classifier's own takes its place on that one address
-  assign prdata = (pready && paddr == CSR_ADDR_W'(CLS_ID)) ? CLS_ID_VALUE : apb_rdata;
 
   // ==========================================================================
   // Window decode
