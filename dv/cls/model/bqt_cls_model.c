@@ -486,6 +486,8 @@ typedef struct {
   int inner_tag;
   uint32_t inner_vid;
   int ip;
+  int ipv4;
+  int ipv6;
   uint32_t dscp;
   int mpls;
   uint32_t tc;
@@ -546,12 +548,14 @@ static void parse_l3(const uint8_t *hdr, uint32_t present, uint32_t type, uint32
 
   if (type == 0x0800u && version == 4u && ihl >= 5u) {
     fields->ip = 1;
+    fields->ipv4 = 1;
     fields->dscp = hdr[l3 + 1u] >> 2;
     unfragmented = (hdr[l3 + 6u] & 0x3Fu) == 0u && hdr[l3 + 7u] == 0u;
     if (l3 + 4u * ihl + 8u < present && hdr[l3 + 9u] == 17u && unfragmented)
       parse_udp(hdr, present, l3 + 4u * ihl, fields);
   } else if (type == 0x86DDu && version == 6u) {
     fields->ip = 1;
+    fields->ipv6 = 1;
     fields->dscp = ((hdr[l3] & 0xFu) << 2) | (hdr[l3 + 1u] >> 6);
     if (l3 + 48u < present && hdr[l3 + 6u] == 17u) parse_udp(hdr, present, l3 + 40u, fields);
   }
@@ -713,19 +717,47 @@ void bqt_cls_model_byte(unsigned char value)
   if (model.length < UINT32_MAX) model.length++;
 }
 
-static uint32_t early_reason(uint32_t length, unsigned keep_error, unsigned mac_error)
+static uint32_t flag_reason(unsigned mac_error, unsigned too_long, unsigned keep_error,
+                            unsigned runt)
 {
   if (mac_error) return REASON_ERROR;
-  if (length > model.size.max_frame) return REASON_LONG;
+  if (too_long) return REASON_LONG;
   if (keep_error) return REASON_KEEP;
-  if (length < RUNT_BYTES) return REASON_RUNT;
+  if (runt) return REASON_RUNT;
   return REASON_KEPT;
+}
+
+static uint32_t early_reason(uint32_t length, unsigned keep_error, unsigned mac_error)
+{
+  return flag_reason(mac_error, length > model.size.max_frame, keep_error, length < RUNT_BYTES);
 }
 
 static void count_service(uint32_t service, uint32_t color, uint32_t length)
 {
   model.svc_frames[service][color]++;
   model.svc_bytes[service][color] = (model.svc_bytes[service][color] + length) & 0xFFFFFFFFFFFFull;
+}
+
+// Two levels, charged by the final color
+static uint32_t police(uint32_t service, uint32_t class_id, uint32_t initial, uint32_t color_aware,
+                       uint32_t red_drop, uint32_t length, uint32_t time, uint32_t *color)
+{
+  policer_t *class_pol = &model.class_pol[8u * service + class_id];
+  policer_t *service_pol = &model.service_pol[service];
+  uint64_t class_need;
+  uint64_t service_need;
+  uint32_t final_color;
+
+  final_color = worse(level_color(class_pol, time, length, &class_need),
+                      level_color(service_pol, time, length, &service_need));
+  if (color_aware) final_color = worse(final_color, initial);
+  charge(class_pol, final_color, class_need);
+  charge(service_pol, final_color, service_need);
+  count_service(service, final_color, length);
+
+  *color = final_color;
+  if (final_color == RED && red_drop) return REASON_RED;
+  return REASON_KEPT;
 }
 
 static uint32_t decide(uint32_t port, uint32_t time, uint32_t reason, uint32_t *qid,
@@ -738,13 +770,6 @@ static uint32_t decide(uint32_t port, uint32_t time, uint32_t reason, uint32_t *
   uint32_t record;
   uint32_t class_id;
   uint32_t initial = GREEN;
-  uint32_t class_color;
-  uint32_t service_color;
-  uint32_t final_color;
-  uint64_t class_need;
-  uint64_t service_need;
-  policer_t *class_pol;
-  policer_t *service_pol;
   fields_t fields;
   int map_index;
 
@@ -777,21 +802,9 @@ static uint32_t decide(uint32_t port, uint32_t time, uint32_t reason, uint32_t *
     return REASON_KEPT;
   }
 
-  // Two levels, charged by the final color
   *qid = 8u * service + class_id;
-  class_pol = &model.class_pol[*qid];
-  service_pol = &model.service_pol[service];
-  class_color = level_color(class_pol, time, length, &class_need);
-  service_color = level_color(service_pol, time, length, &service_need);
-  final_color = worse(class_color, service_color);
-  if ((record >> 7) & 1u) final_color = worse(final_color, initial);
-  charge(class_pol, final_color, class_need);
-  charge(service_pol, final_color, service_need);
-  count_service(service, final_color, length);
-
-  *color = final_color;
-  if (final_color == RED && ((record >> 8) & 1u)) return REASON_RED;
-  return REASON_KEPT;
+  return police(service, class_id, initial, (record >> 7) & 1u, (record >> 8) & 1u, length, time,
+                color);
 }
 
 int bqt_cls_model_frame(unsigned int port, unsigned int time, unsigned int keep_error,
@@ -817,6 +830,84 @@ int bqt_cls_model_frame(unsigned int port, unsigned int time, unsigned int keep_
   model.length = 0u;
   memset(model.hdr, 0, sizeof model.hdr);
   return (int)reason;
+}
+
+// ============================================================================
+// Unit steps
+// ============================================================================
+
+void bqt_cls_model_parse(const unsigned int *header, unsigned int length, unsigned int *outer_tag,
+                         unsigned int *pcp, unsigned int *dei, unsigned int *outer_vid,
+                         unsigned int *inner_tag, unsigned int *inner_vid, unsigned int *ipv4,
+                         unsigned int *ipv6, unsigned int *dscp, unsigned int *mpls,
+                         unsigned int *tc, unsigned int *ptp, unsigned int *ptp_type)
+{
+  uint8_t bytes[HDR_BYTES];
+  fields_t fields;
+  uint32_t at;
+
+  for (at = 0u; at < HDR_BYTES; at++) bytes[at] = (uint8_t)(header[at / 4u] >> (8u * (at % 4u)));
+  parse(bytes, length, &fields);
+
+  *outer_tag = (unsigned int)fields.outer_tag;
+  *pcp = fields.pcp;
+  *dei = fields.dei;
+  *outer_vid = fields.outer_vid;
+  *inner_tag = (unsigned int)fields.inner_tag;
+  *inner_vid = fields.inner_vid;
+  *ipv4 = (unsigned int)fields.ipv4;
+  *ipv6 = (unsigned int)fields.ipv6;
+  *dscp = fields.dscp;
+  *mpls = (unsigned int)fields.mpls;
+  *tc = fields.tc;
+  *ptp = (unsigned int)fields.ptp;
+  *ptp_type = fields.ptp_type;
+}
+
+int bqt_cls_model_police(unsigned int port, unsigned int time, unsigned int mac_error,
+                         unsigned int too_long, unsigned int keep_error, unsigned int runt,
+                         unsigned int miss_drop, unsigned int service_off, unsigned int service,
+                         unsigned int class_id, unsigned int initial, unsigned int color_aware,
+                         unsigned int red_drop, unsigned int express, unsigned int length,
+                         unsigned int *color)
+{
+  uint32_t reason;
+  uint32_t counter_port;
+
+  ensure_ready();
+  *color = GREEN;
+  model.now = time;
+  service %= model.size.services;
+  class_id &= 7u;
+  if (initial > RED) initial = RED;
+
+  reason = flag_reason(mac_error, too_long, keep_error, runt);
+  if (miss_drop && reason == REASON_KEPT) reason = REASON_MISS;
+  if (service_off && reason == REASON_KEPT) reason = REASON_SERVICE;
+  if (reason == REASON_KEPT && express) {
+    count_service(service, GREEN, length);
+  } else if (reason == REASON_KEPT) {
+    reason = police(service, class_id, initial, color_aware, red_drop, length, time, color);
+  }
+
+  counter_port = port % model.size.ports;
+  model.port_count[counter_port][0]++;
+  model.port_count[counter_port][reason == REASON_KEPT ? 1u : 1u + reason]++;
+  return (int)reason;
+}
+
+void bqt_cls_model_levels_at(unsigned int level, unsigned int index, unsigned int time,
+                             unsigned long long *committed, unsigned long long *peak)
+{
+  policer_t pol;
+  uint64_t need;
+
+  ensure_ready();
+  if (level == 0u) pol = model.class_pol[index % MAX_POLICERS];
+  else pol = model.service_pol[index % MAX_SERVICES];
+  (void)level_color(&pol, time, 0u, &need);
+  *committed = pol.committed >> RATE_FRAC;
+  *peak = pol.peak >> RATE_FRAC;
 }
 
 // ============================================================================

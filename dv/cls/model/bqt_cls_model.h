@@ -41,6 +41,27 @@ int bqt_cls_model_frame(unsigned int port, unsigned int time, unsigned int keep_
 void bqt_cls_model_levels(unsigned int level, unsigned int index, unsigned long long *committed,
                           unsigned long long *peak);
 
+// Buckets of a policer filled to a time, its state unchanged
+void bqt_cls_model_levels_at(unsigned int level, unsigned int index, unsigned int time,
+                             unsigned long long *committed, unsigned long long *peak);
+
+// Parser alone, on the first 128 bytes of a frame of the given length, with
+// byte k of the header in bits 8k+7:8k of the packed words
+void bqt_cls_model_parse(const unsigned int *header, unsigned int length, unsigned int *outer_tag,
+                         unsigned int *pcp, unsigned int *dei, unsigned int *outer_vid,
+                         unsigned int *inner_tag, unsigned int *inner_vid, unsigned int *ipv4,
+                         unsigned int *ipv6, unsigned int *dscp, unsigned int *mpls,
+                         unsigned int *tc, unsigned int *ptp, unsigned int *ptp_type);
+
+// Policing step of one frame from the lookup's results: drop reason, final
+// color, policers and counters. An initial color of 3 counts as red.
+int bqt_cls_model_police(unsigned int port, unsigned int time, unsigned int mac_error,
+                         unsigned int too_long, unsigned int keep_error, unsigned int runt,
+                         unsigned int miss_drop, unsigned int service_off, unsigned int service,
+                         unsigned int class_id, unsigned int initial, unsigned int color_aware,
+                         unsigned int red_drop, unsigned int express, unsigned int length,
+                         unsigned int *color);
+
 // Whole model state, pending frame bytes included
 int bqt_cls_model_save(void);
 void bqt_cls_model_restore(unsigned int handle);

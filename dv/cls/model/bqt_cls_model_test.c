@@ -736,6 +736,110 @@ static void test_registers(void)
   CHECK(value == 0xFFFFFF9Fu, "reduced service record %08x", value);
 }
 
+// ============================================================================
+// Unit steps
+// ============================================================================
+
+// The policing step from lookup results gives the frame path's outcome and
+// levels, on random lengths, gaps, profiles and service records
+static void test_police_step(void)
+{
+  uint8_t frame[1600];
+  uint32_t time = 1000u;
+  int i;
+
+  one_service_setup(5u, 0u);
+  write_profile(1u, 3u << 25, 5u << 25, 1500u, 4000u, -20);
+  write_profile(2u, 1u << 24, 9u << 24, 3000u, 3000u, 60);
+  ethernet(frame, sizeof frame, 0, 0u, 0u, 0x88B5u);
+  for (i = 0; i < 3000; i++) {
+    uint32_t record = 1u | (random_below(8u) << 9) | (random_below(4u) << 7);
+    uint32_t length = 14u + random_below(1500u);
+    uint32_t class_id = (record >> 9) & 7u;
+    unsigned long long path_c, path_p, step_c, step_p;
+    unsigned step_color;
+    outcome_t out;
+    int handle;
+    int reason;
+
+    if (i % 500 == 0) {
+      bqt_cls_model_write(BQT_CLS_CPOLICER(40u + class_id), 1u + random_below(2u));
+      bqt_cls_model_write(BQT_CLS_SPOLICER(5), random_below(3u));
+    }
+    bqt_cls_model_write(BQT_CLS_SERVICE(5), record);
+    time += random_below(400u);
+    handle = bqt_cls_model_save();
+    out = send(frame, length, 0u, time);
+    bqt_cls_model_levels(0u, 40u + class_id, &path_c, &path_p);
+    bqt_cls_model_restore((unsigned)handle);
+    reason = bqt_cls_model_police(0u, time, 0u, 0u, 0u, 0u, 0u, 0u, 5u, class_id, 0u,
+                                  (record >> 7) & 1u, (record >> 8) & 1u, 0u, length, &step_color);
+    bqt_cls_model_levels(0u, 40u + class_id, &step_c, &step_p);
+    CHECK(reason == out.reason && step_color == out.color && out.qid == 40u + class_id,
+          "frame %d: step %d/%u, path %d/%u", i, reason, step_color, out.reason, out.color);
+    CHECK(step_c == path_c && step_p == path_p, "frame %d: levels %llu %llu, path %llu %llu", i,
+          step_c, step_p, path_c, path_p);
+  }
+}
+
+// Drop flags in precedence order, express counted green and never policed
+static void test_police_step_flags(void)
+{
+  unsigned long long before_c, before_p, after_c, after_p;
+  unsigned color;
+  uint32_t flags;
+
+  one_service_setup(1u, 0u);
+  write_profile(1u, 0u, 0u, 100u, 100u, 0);
+  bqt_cls_model_write(BQT_CLS_CPOLICER(8), 1u);
+  for (flags = 1u; flags < 64u; flags++) {
+    int expected = 1;
+    while (!((flags >> (expected - 1)) & 1u)) expected++;
+    CHECK(bqt_cls_model_police(0u, 10u, flags & 1u, (flags >> 1) & 1u, (flags >> 2) & 1u,
+                               (flags >> 3) & 1u, (flags >> 4) & 1u, (flags >> 5) & 1u, 1u, 0u,
+                               0u, 0u, 0u, 0u, 64u, &color) == expected,
+          "flags %02x", flags);
+  }
+  bqt_cls_model_levels(0u, 8u, &before_c, &before_p);
+  CHECK(bqt_cls_model_police(0u, 20u, 0u, 0u, 0u, 0u, 0u, 0u, 1u, 0u, 3u, 1u, 1u, 1u, 90u,
+                             &color) == 0 && color == 0u,
+        "express color %u", color);
+  bqt_cls_model_levels(0u, 8u, &after_c, &after_p);
+  CHECK(before_c == after_c && before_p == after_p, "express charged a policer");
+  CHECK(bqt_cls_model_police(0u, 30u, 0u, 0u, 0u, 0u, 0u, 0u, 1u, 0u, 3u, 1u, 1u, 0u, 20u,
+                             &color) == 7 && color == 2u,
+        "initial color 3 on a red_drop service gave color %u", color);
+}
+
+// The parser alone sets ipv4 or ipv6 as the frame path's IP test
+static void test_parse_step(void)
+{
+  unsigned int words[32];
+  unsigned int f[13];
+  uint8_t frame[128];
+  uint32_t l3;
+  uint32_t at;
+  int i;
+
+  for (i = 0; i < 2; i++) {
+    memset(words, 0, sizeof words);
+    l3 = ethernet(frame, sizeof frame, 1, 0x6123u, 0u, i ? 0x86DDu : 0x0800u);
+    frame[l3] = i ? 0x6Bu : 0x45u;
+    frame[l3 + 1u] = 0xC0u;
+    for (at = 0u; at < sizeof frame; at++)
+      words[at / 4u] |= (unsigned)frame[at] << (8u * (at % 4u));
+    bqt_cls_model_parse(words, 100u, &f[0], &f[1], &f[2], &f[3], &f[4], &f[5], &f[6], &f[7],
+                        &f[8], &f[9], &f[10], &f[11], &f[12]);
+    CHECK(f[0] == 1u && f[1] == 3u && f[3] == 0x123u && f[6] == (unsigned)!i &&
+              f[7] == (unsigned)i,
+          "tag %u pcp %u vid %03x ipv4 %u ipv6 %u", f[0], f[1], f[3], f[6], f[7]);
+    CHECK(f[8] == (i ? 0x2Fu : 0x30u), "dscp %02x", f[8]);
+    bqt_cls_model_parse(words, l3 + 1u, &f[0], &f[1], &f[2], &f[3], &f[4], &f[5], &f[6], &f[7],
+                        &f[8], &f[9], &f[10], &f[11], &f[12]);
+    CHECK(f[6] == 0u && f[7] == 0u, "IP set with one L3 byte");
+  }
+}
+
 int main(void)
 {
   test_hash_formulas();
@@ -752,6 +856,9 @@ int main(void)
   test_ipv6_dscp();
   test_counters();
   test_registers();
+  test_police_step();
+  test_police_step_flags();
+  test_parse_step();
 
   printf("%d checks, %d failed\n", checks, failures);
   if (failures == 0) printf("PASSED\n");
