@@ -25,6 +25,9 @@ UNIT_qm           := dv/unit/qm/files.f tb 1
 UNIT_qm_full      := dv/unit/qm/files.f tb 2 -GFULL=1
 UNIT_shp          := dv/unit/shp/files.f tb 1
 UNIT_sched_port   := dv/unit/sched/files.f tb 1
+UNIT_cls_parse    := dv/cls/unit/parse/files.f bqt_cls_parse_tb 1 +HEADERS=50000
+UNIT_cls_parse_frames := dv/cls/unit/parse/files.f bqt_cls_parse_tb 2 +HEADERS=2000 \
+                         +FRAMES=dv/tests/cases/cls_frames.hex
 
 # Top-level tests: name, test, seed and plusargs
 TOP_smoke_1       := smoke 1
