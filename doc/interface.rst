@@ -842,7 +842,7 @@ The global window is at 0x0_0000, as listed in the following table.
    * - 0x0000
      - ID
      - RO
-     - 0x4251_5410
+     - 0x4251_5411
      - Block identifier and revision
    * - 0x0004
      - STATUS
@@ -902,7 +902,7 @@ release.
      - Major revision
    * - 3:0
      - minor
-     - 0
+     - 1
      - Minor revision
 
 8.3 Admission window
