@@ -8,6 +8,9 @@ regs/bqt_regs_apb.sv
 cls/buf/bqt_cls_buf.sv
 cls/parse/bqt_cls_parse.sv
 cls/lookup/bqt_cls_lookup.sv
+cls/police/bqt_cls_police_fifo.sv
+cls/police/bqt_cls_police_level.sv
+cls/police/bqt_cls_police_csr.sv
 cls/police/bqt_cls_police.sv
 cls/egress/bqt_cls_egress.sv
 cls/regs/bqt_cls_regs.sv
