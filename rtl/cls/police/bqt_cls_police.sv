@@ -226,6 +226,7 @@ module bqt_cls_police
   logic [  CLASS_INDEX_W-1:0] head_class;
   logic [SERVICE_INDEX_W-1:0] head_service;
   logic [         TIME_W-1:0] bound;
+  logic [         TIME_W-1:0] slot_bound;
   logic                       level_issue;
   logic [  CLASS_INDEX_W-1:0] issue_class;
   logic [SERVICE_INDEX_W-1:0] issue_service;
@@ -246,17 +247,18 @@ module bqt_cls_police
   assign issue_service = sweep ? sweep_service : head_service;
   assign issue_time    = sweep ? bound : head.time_stamp;
 
-  // The sweep and policer writes stamp with the policing time of the oldest
-  // frame not yet issued, or with the time a frame arriving now would carry.
-  // The register lags by a cycle, which only makes the bound older. While
-  // the head register refills from the RAM the previous bound is kept.
+  // The sweep stamps with the policing time of the oldest frame not yet
+  // issued, or with the time that a frame arriving now carries. At a slot
+  // start the head register holds the oldest frame whenever one waits. A
+  // policer write in the second cycle takes the bound of its slot's start,
+  // because the head register may be refilling then.
+  assign bound         = head_valid ? head.time_stamp : now - ARRIVAL_LATENCY;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bound <= '0;
-    end else if (head_valid) begin
-      bound <= head.time_stamp;
-    end else if (!waiting) begin
-      bound <= now - ARRIVAL_LATENCY;
+      slot_bound <= '0;
+    end else if (slot_start) begin
+      slot_bound <= bound;
     end
   end
 
@@ -441,7 +443,7 @@ module bqt_cls_police
       .rst_n        (rst_n),
       .init_done    (init_done),
       .slot_start   (slot_start),
-      .bound        (bound),
+      .bound        (slot_bound),
       .csr_req      (csr_req),
       .csr_rsp      (csr_rsp),
       .class_read   (class_read),
@@ -470,9 +472,20 @@ module bqt_cls_police
   logic              swept;
   logic [TIME_W-1:0] bound_before;
   logic [TIME_W-1:0] bound_step;
+  logic              bound_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_seen <= 1'b0;
+    end else if (slot_start) begin
+      bound_seen <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
-    bound_before <= bound;
+    if (slot_start) begin
+      bound_before <= bound;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -508,9 +521,8 @@ module bqt_cls_police
 
   // The bound moves forward only, so no stamp ends up after a later frame
   bqt_cls_police_bound_forward :
-  assert property (@(posedge clk) disable iff (!rst_n) init_done && $past(
-      init_done
-  ) |-> !bound_step[TIME_W-1])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_start && bound_seen |-> !bound_step[TIME_W-1])
   else $error("bqt_cls_police: sweep bound moved back from %0d to %0d", bound_before, bound);
 
   bqt_cls_police_bound_head :

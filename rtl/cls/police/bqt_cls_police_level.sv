@@ -72,9 +72,8 @@ module bqt_cls_police_level
   localparam int unsigned STAGES = 8;
 
   localparam int unsigned ELAPSED_W = TIME_W - 1;
-  localparam int unsigned HALF_RATE_W = RATE_W / 2;
-  localparam int unsigned LOW_ELAPSED_W = 10;
-  localparam int unsigned HIGH_ELAPSED_W = ELAPSED_W - LOW_ELAPSED_W;
+  localparam int unsigned PIECES = 4;
+  localparam int unsigned PIECE_W = RATE_W / PIECES;
   localparam int unsigned PRODUCT_W = RATE_W + ELAPSED_W;
   localparam int unsigned SUM_W = TOKEN_W + 2;
   localparam int unsigned COUNTED_W = LEN_W + 2;
@@ -389,18 +388,14 @@ module bqt_cls_police_level
     end
   end
 
-  // Rate x elapsed as four products of 16 x 10 bits at most
-  logic [BUCKETS-1:0][ HALF_RATE_W+LOW_ELAPSED_W-1:0] s5_low_low;
-  logic [BUCKETS-1:0][HALF_RATE_W+HIGH_ELAPSED_W-1:0] s5_low_high;
-  logic [BUCKETS-1:0][ HALF_RATE_W+LOW_ELAPSED_W-1:0] s5_high_low;
-  logic [BUCKETS-1:0][HALF_RATE_W+HIGH_ELAPSED_W-1:0] s5_high_high;
+  // Rate x elapsed as four products of 8 x 19 bits, one per rate byte
+  logic [BUCKETS-1:0][PIECES-1:0][PIECE_W+ELAPSED_W-1:0] s5_piece;
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < BUCKETS; b++) begin
-      s5_low_low[b]   <= s4_rate[b][HALF_RATE_W-1:0] * s4_elapsed[LOW_ELAPSED_W-1:0];
-      s5_low_high[b]  <= s4_rate[b][HALF_RATE_W-1:0] * s4_elapsed[ELAPSED_W-1:LOW_ELAPSED_W];
-      s5_high_low[b]  <= s4_rate[b][RATE_W-1:HALF_RATE_W] * s4_elapsed[LOW_ELAPSED_W-1:0];
-      s5_high_high[b] <= s4_rate[b][RATE_W-1:HALF_RATE_W] * s4_elapsed[ELAPSED_W-1:LOW_ELAPSED_W];
+      for (int p = 0; p < PIECES; p++) begin
+        s5_piece[b][p] <= s4_rate[b][p*PIECE_W+:PIECE_W] * s4_elapsed;
+      end
     end
   end
 
@@ -430,10 +425,10 @@ module bqt_cls_police_level
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < BUCKETS; b++) begin
-      s6_product[b] <= PRODUCT_W'(s5_low_low[b]) +
-          (PRODUCT_W'(s5_low_high[b]) << LOW_ELAPSED_W) +
-          (PRODUCT_W'(s5_high_low[b]) << HALF_RATE_W) +
-          (PRODUCT_W'(s5_high_high[b]) << (HALF_RATE_W + LOW_ELAPSED_W));
+      s6_product[b] <= PRODUCT_W'(s5_piece[b][0]) +
+          (PRODUCT_W'(s5_piece[b][1]) << PIECE_W) +
+          (PRODUCT_W'(s5_piece[b][2]) << (2 * PIECE_W)) +
+          (PRODUCT_W'(s5_piece[b][3]) << (3 * PIECE_W));
       s6_burst_short[b] <= s5_burst[b] < BURST_W'(s5_counted);
       s6_burst_left[b] <= s5_burst[b] - BURST_W'(s5_counted);
     end
@@ -488,20 +483,31 @@ module bqt_cls_police_level
   // Stage 7: fill, saturation and length comparisons
   // ==========================================================================
 
-  logic                            s7_charge;
-  logic                            s7_bypass;
-  logic                            s7_zero;
-  logic [BUCKETS-1:0][TOKEN_W-1:0] s7_base;
-  logic [BUCKETS-1:0][TOKEN_W-1:0] s7_fill;
-  logic [BUCKETS-1:0][  SUM_W-1:0] s7_over_burst;
-  logic [BUCKETS-1:0][  SUM_W-1:0] s7_over_length;
-  logic [BUCKETS-1:0][BURST_W-1:0] s7_burst;
-  logic [BUCKETS-1:0]              s7_burst_short;
-  logic [BUCKETS-1:0][BURST_W-1:0] s7_burst_left;
-  logic [BUCKETS-1:0][TOKEN_W-1:0] s7_tokens;
+  // Three sums per bucket: the tokens plus the fill, plus the fill minus the
+  // burst, and plus the fill minus the counted length. The constants are
+  // ready before the loop, so the loop only adds the tokens.
+  localparam int unsigned SUMS = 3;
+  localparam int unsigned FILLED = 0;
+  localparam int unsigned OVER_BURST = 1;
+  localparam int unsigned OVER_LENGTH = 2;
 
-  // Fill minus burst and fill minus length, so that the loop only adds the
-  // tokens. A level with profile 0 fills nothing and never saturates.
+  // Each sum is split in two halves across the slot. The first cycle adds
+  // the low half and both choices of the high half, the second picks one by
+  // the low carry, so neither cycle carries through all 49 bits.
+  localparam int unsigned LOW_W = 24;
+  localparam int unsigned HIGH_W = SUM_W - LOW_W;
+
+  logic                                       s7_charge;
+  logic                                       s7_bypass;
+  logic                                       s7_zero;
+  logic [BUCKETS-1:0][TOKEN_W-1:0]            s7_base;
+  logic [BUCKETS-1:0][   SUMS-1:0][SUM_W-1:0] s7_addend;
+  logic [BUCKETS-1:0][BURST_W-1:0]            s7_burst;
+  logic [BUCKETS-1:0]                         s7_burst_short;
+  logic [BUCKETS-1:0][BURST_W-1:0]            s7_burst_left;
+  logic [BUCKETS-1:0][TOKEN_W-1:0]            s7_tokens;
+
+  // A level with profile 0 fills nothing and never saturates
   always_ff @(posedge clk) begin
     s7_charge      <= s6_charge;
     s7_bypass      <= s6_source == SOURCE_W'(1);
@@ -512,13 +518,13 @@ module bqt_cls_police_level
     s7_burst_left  <= s6_burst_left;
     for (int b = 0; b < BUCKETS; b++) begin
       if (s6_zero) begin
-        s7_fill[b]        <= '0;
-        s7_over_burst[b]  <= {1'b1, {(SUM_W - 1) {1'b0}}};
-        s7_over_length[b] <= '0;
+        s7_addend[b][FILLED]      <= '0;
+        s7_addend[b][OVER_BURST]  <= {1'b1, {(SUM_W - 1) {1'b0}}};
+        s7_addend[b][OVER_LENGTH] <= '0;
       end else begin
-        s7_fill[b]        <= s6_fill[b];
-        s7_over_burst[b]  <= SUM_W'(s6_fill[b]) - SUM_W'({s6_burst[b], {RATE_FRAC_W{1'b0}}});
-        s7_over_length[b] <= SUM_W'(s6_fill[b]) - SUM_W'({s6_counted, {RATE_FRAC_W{1'b0}}});
+        s7_addend[b][FILLED] <= SUM_W'(s6_fill[b]);
+        s7_addend[b][OVER_BURST] <= SUM_W'(s6_fill[b]) - SUM_W'({s6_burst[b], {RATE_FRAC_W{1'b0}}});
+        s7_addend[b][OVER_LENGTH] <= SUM_W'(s6_fill[b]) - SUM_W'({s6_counted, {RATE_FRAC_W{1'b0}}});
       end
     end
   end
@@ -530,31 +536,51 @@ module bqt_cls_police_level
     end
   end
 
-  logic                            s8_charge;
-  logic                            s8_zero;
-  logic [BUCKETS-1:0][TOKEN_W-1:0] s8_sum;
-  logic [BUCKETS-1:0][TOKEN_W-1:0] s8_spent;
-  logic [BUCKETS-1:0]              s8_saturated;
-  logic [BUCKETS-1:0]              s8_sum_short;
-  logic [BUCKETS-1:0][BURST_W-1:0] s8_burst;
-  logic [BUCKETS-1:0]              s8_burst_short;
-  logic [BUCKETS-1:0][BURST_W-1:0] s8_burst_left;
+  logic                                        s8_charge;
+  logic                                        s8_zero;
+  logic [BUCKETS-1:0][   SUMS-1:0][ LOW_W-1:0] s8_low;
+  logic [BUCKETS-1:0][   SUMS-1:0]             s8_carry;
+  logic [BUCKETS-1:0][   SUMS-1:0][HIGH_W-1:0] s8_high;
+  logic [BUCKETS-1:0][   SUMS-1:0][HIGH_W-1:0] s8_high_carry;
+  logic [BUCKETS-1:0][BURST_W-1:0]             s8_burst;
+  logic [BUCKETS-1:0]                          s8_burst_short;
+  logic [BUCKETS-1:0][BURST_W-1:0]             s8_burst_left;
 
   always_ff @(posedge clk) begin
-    logic [SUM_W-1:0] to_burst;
-    logic [SUM_W-1:0] to_length;
+    logic [SUM_W-1:0] tokens;
+    logic [  LOW_W:0] low;
     s8_charge      <= s7_charge;
     s8_zero        <= s7_zero;
     s8_burst       <= s7_burst;
     s8_burst_short <= s7_burst_short;
     s8_burst_left  <= s7_burst_left;
     for (int b = 0; b < BUCKETS; b++) begin
-      to_burst  = SUM_W'(s7_tokens[b]) + s7_over_burst[b];
-      to_length = SUM_W'(s7_tokens[b]) + s7_over_length[b];
-      s8_sum[b]       <= s7_tokens[b] + s7_fill[b];
-      s8_saturated[b] <= !to_burst[SUM_W-1];
-      s8_sum_short[b] <= to_length[SUM_W-1];
-      s8_spent[b]     <= to_length[TOKEN_W-1:0];
+      tokens = SUM_W'(s7_tokens[b]);
+      for (int k = 0; k < SUMS; k++) begin
+        low = (LOW_W + 1)'(tokens[LOW_W-1:0]) + (LOW_W + 1)'(s7_addend[b][k][LOW_W-1:0]);
+        s8_low[b][k] <= low[LOW_W-1:0];
+        s8_carry[b][k] <= low[LOW_W];
+        s8_high[b][k] <= tokens[SUM_W-1:LOW_W] + s7_addend[b][k][SUM_W-1:LOW_W];
+        s8_high_carry[b][k] <= tokens[SUM_W-1:LOW_W] + s7_addend[b][k][SUM_W-1:LOW_W] + 1'b1;
+      end
+    end
+  end
+
+  logic [BUCKETS-1:0][   SUMS-1:0][SUM_W-1:0] s8_total;
+  logic [BUCKETS-1:0][TOKEN_W-1:0]            s8_sum;
+  logic [BUCKETS-1:0][TOKEN_W-1:0]            s8_spent;
+  logic [BUCKETS-1:0]                         s8_saturated;
+  logic [BUCKETS-1:0]                         s8_sum_short;
+
+  always_comb begin
+    for (int b = 0; b < BUCKETS; b++) begin
+      for (int k = 0; k < SUMS; k++) begin
+        s8_total[b][k] = {s8_carry[b][k] ? s8_high_carry[b][k] : s8_high[b][k], s8_low[b][k]};
+      end
+      s8_sum[b]       = s8_total[b][FILLED][TOKEN_W-1:0];
+      s8_spent[b]     = s8_total[b][OVER_LENGTH][TOKEN_W-1:0];
+      s8_saturated[b] = !s8_total[b][OVER_BURST][SUM_W-1];
+      s8_sum_short[b] = s8_total[b][OVER_LENGTH][SUM_W-1];
     end
   end
 
