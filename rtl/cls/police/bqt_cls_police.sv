@@ -413,18 +413,20 @@ module bqt_cls_police
       port_stat <= '0;
       svc_stat  <= '0;
     end else begin
-      decision.valid      <= stage_valid[DECIDE];
-      port_stat.valid     <= stage_valid[DECIDE];
-      svc_stat.valid      <= stage_valid[DECIDE] && last.reason == CLS_KEPT;
-      decision.keep       <= reason == CLS_KEPT;
-      decision.beats      <= release_record.beats;
-      decision.last_bytes <= release_record.last_bytes;
-      decision.tuser      <= tuser;
-      port_stat.port      <= release_record.port;
-      port_stat.reason    <= reason;
-      svc_stat.service    <= last.service;
-      svc_stat.color      <= color;
-      svc_stat.length     <= last.length;
+      decision.valid  <= stage_valid[DECIDE];
+      port_stat.valid <= stage_valid[DECIDE];
+      svc_stat.valid  <= stage_valid[DECIDE] && last.reason == CLS_KEPT;
+      if (stage_valid[DECIDE]) begin
+        decision.keep       <= reason == CLS_KEPT;
+        decision.beats      <= release_record.beats;
+        decision.last_bytes <= release_record.last_bytes;
+        decision.tuser      <= tuser;
+        port_stat.port      <= release_record.port;
+        port_stat.reason    <= reason;
+        svc_stat.service    <= last.service;
+        svc_stat.color      <= color;
+        svc_stat.length     <= last.length;
+      end
     end
   end
 
