@@ -10,6 +10,9 @@ cls/buf/bqt_cls_buf.sv
 cls/parse/bqt_cls_parse.sv
 cls/lookup/bqt_cls_lookup_table.sv
 cls/lookup/bqt_cls_lookup.sv
+cls/police/bqt_cls_police_fifo.sv
+cls/police/bqt_cls_police_level.sv
+cls/police/bqt_cls_police_csr.sv
 cls/police/bqt_cls_police.sv
 cls/egress/bqt_cls_egress.sv
 cls/regs/bqt_cls_regs_port.sv
