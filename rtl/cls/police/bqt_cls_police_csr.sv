@@ -58,10 +58,6 @@ module bqt_cls_police_csr
   localparam int unsigned INDEX_W = (CLASS_INDEX_W > SERVICE_INDEX_W) ? CLASS_INDEX_W :
       SERVICE_INDEX_W;
 
-  // Levels of the policer last read through SPOLICER or CPOLICER
-  localparam logic [15:0] CLS_LEVEL_C = 16'h6000;
-  localparam logic [15:0] CLS_LEVEL_P = 16'h6004;
-
   localparam logic [1:0] FIELD_CIR = 2'd0;
   localparam logic [1:0] FIELD_PIR = 2'd1;
   localparam logic [1:0] FIELD_CBS = 2'd2;
@@ -91,7 +87,6 @@ module bqt_cls_police_csr
   logic           hit_service;
   logic           hit_class;
   logic           hit_level;
-  logic           bad_profile;
   access_e        access;
   logic           accept;
 
@@ -125,7 +120,6 @@ module bqt_cls_police_csr
                           int'(service_number) < SERVICES;
   assign hit_class = in_window && offset[15] == CLS_CPOL_BASE[15] && int'(class_number) < POLICERS;
   assign hit_level = in_window && (offset == CLS_LEVEL_C || offset == CLS_LEVEL_P);
-  assign bad_profile = int'(csr_req.wdata[PROFILE_W-1:0]) >= PROFILES;
 
   always_comb begin
     access = ACCESS_NONE;
@@ -136,7 +130,7 @@ module bqt_cls_police_csr
     end else if (hit_profile) begin
       access = ACCESS_PROFILE_READ;
     end else if ((hit_service || hit_class) && csr_req.write) begin
-      access = bad_profile ? ACCESS_NONE : ACCESS_POLICER_WRITE;
+      access = ACCESS_POLICER_WRITE;
     end else if (hit_service || hit_class) begin
       access = ACCESS_POLICER_READ;
     end else if (hit_level && !csr_req.write) begin
@@ -243,12 +237,17 @@ module bqt_cls_police_csr
   assign class_index = CLASS_INDEX_W'(target_index);
   assign service_index = SERVICE_INDEX_W'(target_index);
 
-  // A written policer starts full at the bursts of its new profile
+  // A written policer starts full at the bursts of its new profile. Profile 0
+  // counts as all zero, so its policers start empty.
+  logic pass_profile;
+
+  assign pass_profile = target_wdata[PROFILE_INDEX_W-1:0] == '0;
+
   assign policer_wdata = '{
           profile: target_wdata[PROFILE_INDEX_W-1:0],
           stamp: bound,
-          peak: {profile_rdata.pbs, {RATE_FRAC_W{1'b0}}},
-          committed: {profile_rdata.cbs, {RATE_FRAC_W{1'b0}}}
+          peak: pass_profile ? '0 : {profile_rdata.pbs, {RATE_FRAC_W{1'b0}}},
+          committed: pass_profile ? '0 : {profile_rdata.cbs, {RATE_FRAC_W{1'b0}}}
       };
 
   assign read_state = target_class ? class_rdata : service_rdata;
