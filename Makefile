@@ -25,12 +25,11 @@ UNIT_qm           := dv/unit/qm/files.f tb 1
 UNIT_qm_full      := dv/unit/qm/files.f tb 2 -GFULL=1
 UNIT_shp          := dv/unit/shp/files.f tb 1
 UNIT_sched_port   := dv/unit/sched/files.f tb 1
-UNIT_cls_parse    := dv/cls/unit/parse/files.f bqt_cls_parse_tb 1 +HEADERS=50000
-UNIT_cls_parse_frames := dv/cls/unit/parse/files.f bqt_cls_parse_tb 2 +HEADERS=2000 \
-                         +FRAMES=dv/tests/cases/cls_frames.hex
+UNIT_cls_parse    := dv/cls/unit/parse/files.f bqt_cls_parse_tb 1 -GHEADERS=50000
+UNIT_cls_parse_frames := dv/cls/unit/parse/files.f bqt_cls_parse_tb 2 -GHEADERS=2000 -GLIBRARY=1
 UNIT_cls_police   := dv/cls/unit/police/files.f bqt_cls_police_tb 1
 UNIT_cls_police_2 := dv/cls/unit/police/files.f bqt_cls_police_tb 3
-UNIT_cls_police_full := dv/cls/unit/police/files.f bqt_cls_police_tb 2 -GFULL=1 +FRAMES=10000
+UNIT_cls_police_full := dv/cls/unit/police/files.f bqt_cls_police_tb 2 -GFULL=1 -GFRAMES=10000
 
 # Top-level tests: name, test, seed and plusargs
 TOP_smoke_1       := smoke 1

@@ -3,7 +3,10 @@
 // Classifier parser unit testbench against the model
 // ============================================================================
 
-module bqt_cls_parse_tb;
+module bqt_cls_parse_tb #(
+    parameter int unsigned HEADERS = 20000,
+    parameter bit          LIBRARY = 1'b0
+);
   import bqt_pkg::PORT_W;
   import bqt_pkg::TS_W;
   import bqt_cls_pkg::*;
@@ -31,6 +34,7 @@ module bqt_cls_parse_tb;
   );
 
   localparam int unsigned LEN_MAX = (1 << LEN_W) - 1;
+  localparam string LIBRARY_PATH = "dv/tests/cases/cls_frames.hex";
   localparam int unsigned LIBRARY_CUT = HDR_BYTES + 2;
   localparam int unsigned WATCHDOG = 2_000_000;
 
@@ -70,18 +74,18 @@ module bqt_cls_parse_tb;
   // Bookkeeping
   // ==========================================================================
 
-  int unsigned cycle;
-  int unsigned errors;
-  int unsigned checked;
-  int unsigned lost_in_reset;
-  expected_t   pending       [$];
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+  int unsigned checked = 0;
+  int unsigned lost_in_reset = 0;
+  expected_t   pending           [$];
 
   // Header in flight, named for the reports
   string       offered_name;
 
   // Coverage of the flags, set and cut off
-  int unsigned seen_set      [string];
-  int unsigned seen_cut      [string];
+  int unsigned seen_set          [string];
+  int unsigned seen_cut          [string];
 
   task automatic fail(string text);
     errors++;
@@ -292,10 +296,10 @@ module bqt_cls_parse_tb;
   endfunction
 
   function automatic int unsigned pick_udp_port();
+    int unsigned choice;
     int unsigned near[4] = '{318, 321, 'h3F01, 'h4001};
-    case ($urandom_range(
-        9
-    ))
+    choice = $urandom_range(9);
+    case (choice)
       0, 1, 2, 3: return 319;
       4, 5, 6:    return 320;
       7, 8:       return near[$urandom_range(3)];
@@ -310,14 +314,14 @@ module bqt_cls_parse_tb;
   endfunction
 
   function automatic int unsigned put_ipv4(int unsigned at);
+    int unsigned choice;
     int unsigned ihl = $urandom_range(3) == 0 ? $urandom_range(15) : $urandom_range(5, 15);
     int unsigned version = $urandom_range(9) == 0 ? $urandom_range(15) : 4;
-    bytes[at]   = 8'(version << 4 | ihl);
+    bytes[at] = 8'(version << 4 | ihl);
     bytes[at+6] = 8'h00;
     bytes[at+7] = 8'h00;
-    case ($urandom_range(
-        9
-    ))
+    choice = $urandom_range(9);
+    case (choice)
       0:       bytes[at+6] = 8'h20 | 8'($urandom_range(31));  // MF
       1:       bytes[at+6] = 8'($urandom_range(1, 31));  // offset high bits
       2:       bytes[at+7] = 8'($urandom_range(1, 255));  // offset low bits
@@ -339,14 +343,14 @@ module bqt_cls_parse_tb;
   // Fills bytes with a header and returns the offset just past its last
   // field, so that lengths around it cut fields off
   function automatic int unsigned build_header();
+    int unsigned choice;
     int unsigned at = 12;
     int unsigned tags;
     int unsigned ethertype;
     int unsigned types[8] = '{'h0800, 'h86DD, 'h8847, 'h8848, 'h88F7, 'h0806, 'h8100, 'h88A8};
     foreach (bytes[i]) bytes[i] = 8'($urandom);
-    case ($urandom_range(
-        9
-    ))
+    choice = $urandom_range(9);
+    case (choice)
       0, 1:       tags = 0;
       2, 3, 4:    tags = 1;
       5, 6, 7, 8: tags = 2;
@@ -376,13 +380,13 @@ module bqt_cls_parse_tb;
   endfunction
 
   task automatic random_headers(int unsigned count);
+    int unsigned choice;
     for (int unsigned n = 0; n < count; n++) begin
       int unsigned             span = build_header();
       int unsigned             length;
       logic        [HDR_W-1:0] header = packed_header();
-      case ($urandom_range(
-          9
-      ))
+      choice = $urandom_range(9);
+      case (choice)
         0, 1, 2, 3, 4: length = $urandom_range(1, span + 2);
         5, 6, 7:       length = $urandom_range(1, 200);
         8:             length = $urandom_range(129, 1518);
@@ -467,20 +471,16 @@ module bqt_cls_parse_tb;
   // ==========================================================================
 
   initial begin
-    string       frames_path;
-    int unsigned headers;
     int unsigned frames;
-    if (!$value$plusargs("FRAMES=%s", frames_path)) frames_path = "";
-    if (!$value$plusargs("HEADERS=%d", headers)) headers = 20000;
 
     idle();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
 
-    random_headers(headers);
-    if (frames_path != "") begin
-      library_headers(frames_path, frames);
+    random_headers(HEADERS);
+    if (LIBRARY) begin
+      library_headers(LIBRARY_PATH, frames);
       if (frames == 0) fail("frame library holds no frame");
       $display("bqt_cls_parse_tb: %0d library frames, whole and cut", frames);
     end

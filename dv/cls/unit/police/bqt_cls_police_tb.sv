@@ -3,7 +3,10 @@
 // Classifier policer unit testbench against the model
 // ============================================================================
 
-module bqt_cls_police_tb;
+module bqt_cls_police_tb #(
+    parameter bit          FULL   = 1'b0,
+    parameter int unsigned FRAMES = 20000
+);
   import bqt_pkg::TS_W;
   import bqt_pkg::COLOR_W;
   import bqt_pkg::PRIO_W;
@@ -16,7 +19,6 @@ module bqt_cls_police_tb;
   import bqt_pkg::bqt_csr_rsp_t;
   import bqt_cls_pkg::*;
 
-  parameter bit FULL = 1'b0;
 
   // ==========================================================================
   // Model
@@ -151,8 +153,8 @@ module bqt_cls_police_tb;
   );
 
   // Core cycle count from the release of the reset, as the buffer keeps it
-  int unsigned     count;
-  longint unsigned cycle;
+  int unsigned     count = 0;
+  longint unsigned cycle = 0;
 
   assign now = count[TIME_W-1:0];
 
@@ -189,23 +191,23 @@ module bqt_cls_police_tb;
     int unsigned          id;
   } svc_want_t;
 
-  decision_want_t decision_queue [$];
-  port_want_t     port_queue     [$];
-  svc_want_t      svc_queue      [$];
+  decision_want_t decision_queue     [$];
+  port_want_t     port_queue         [$];
+  svc_want_t      svc_queue          [$];
 
-  int unsigned    errors;
-  int unsigned    frames_sent;
-  int unsigned    frames_decided;
-  int unsigned    reason_count   [8];
-  int unsigned    color_count    [4];
-  int unsigned    svc_events;
-  int unsigned    longest_alone;
-  int unsigned    busy_windows;
-  int unsigned    level_reads;
-  int unsigned    level_exact;
-  int unsigned    csr_accesses;
-  int unsigned    csr_longest;
-  int unsigned    lost_in_reset;
+  int unsigned    errors = 0;
+  int unsigned    frames_sent = 0;
+  int unsigned    frames_decided = 0;
+  int unsigned    reason_count       [8] = '{default: 0};
+  int unsigned    color_count        [4] = '{default: 0};
+  int unsigned    svc_events = 0;
+  int unsigned    longest_alone = 0;
+  int unsigned    busy_windows = 0;
+  int unsigned    level_reads = 0;
+  int unsigned    level_exact = 0;
+  int unsigned    csr_accesses = 0;
+  int unsigned    csr_longest = 0;
+  int unsigned    lost_in_reset = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -227,10 +229,10 @@ module bqt_cls_police_tb;
 
   // Decisions per cycle over the last sweep period, and the run of cycles
   // with enough frames waiting to fill every slot
-  bit          decided_at        [SWEEP_PERIOD];
-  int unsigned decided_in_window;
-  int unsigned busy_run;
-  bit          decided_before;
+  bit          decided_at            [SWEEP_PERIOD] = '{default: 0};
+  int unsigned decided_in_window = 0;
+  int unsigned busy_run = 0;
+  bit          decided_before = 1'b0;
 
   function automatic void check_decision();
     decision_want_t want;
@@ -430,7 +432,9 @@ module bqt_cls_police_tb;
 
   // Offer a frame in the next cycle, stamped as the top level stamps it,
   // then hold the line idle until gap cycles have passed. Frames wait while
-  // every record is in flight.
+  // every record is in flight. The testbench reads its own state at the
+  // falling edge and drives at the rising edge, so that the order in which
+  // a simulator resumes processes at an edge never matters.
   task automatic send(frame_t spec, int unsigned gap);
     bqt_cls_class_t item;
     decision_want_t decided;
@@ -440,10 +444,7 @@ module bqt_cls_police_tb;
     int unsigned    color;
     int             reason;
     if (gap < 2) $fatal(1, "bqt_cls_police_tb: frames are at least one slot apart");
-    while (in_flight() >= RECORDS) begin
-      @(posedge clk);
-      idle();
-    end
+    do @(negedge clk); while (in_flight() >= RECORDS);
     time_stamp = count + 1 - FRAME_LAG;
     item = build(spec, time_stamp);
     reason = bqt_cls_model_police(
@@ -492,21 +493,21 @@ module bqt_cls_police_tb;
     color_count[color]++;
     frames_sent++;
 
+    @(posedge clk);
     classified <= item;
-    repeat (gap) begin
-      @(posedge clk);
-      idle();
-    end
+    @(posedge clk);
+    idle();
+    repeat (gap - 2) @(posedge clk);
   endtask
 
   // Every frame decided and every statistic seen
   task automatic settle();
     int unsigned waited = 0;
     while (in_flight() != 0 && waited < 10 * RECORDS * SWEEP_PERIOD) begin
-      @(posedge clk);
+      @(negedge clk);
       waited++;
     end
-    repeat (SWEEP_PERIOD) @(posedge clk);
+    repeat (SWEEP_PERIOD) @(negedge clk);
     if (in_flight() != 0) fail($sformatf("%0d frames never decided", in_flight()));
     if (port_queue.size() != 0) fail($sformatf("%0d port statistics missing", port_queue.size()));
     if (svc_queue.size() != 0) fail($sformatf("%0d service statistics missing", svc_queue.size()));
@@ -520,31 +521,36 @@ module bqt_cls_police_tb;
 
   // Levels captured by the latest policer read, as a range: what the frames
   // left, and that filled up to the read
-  longint unsigned level_low   [2];
-  bit              profiled    [int unsigned];
-  longint unsigned level_high  [2];
-  bit              level_known;
+  longint unsigned level_low          [2];
+  bit              profiled           [int unsigned];
+  longint unsigned level_high         [2];
+  bit              level_known = 1'b0;
 
   task automatic csr(bit write, int unsigned addr, int unsigned wdata, output int unsigned rdata,
                      output bit error);
     int unsigned waited = 0;
+    bit          answered;
+    @(negedge clk);
+    @(posedge clk);
     csr_req.valid <= 1'b1;
     csr_req.write <= write;
     csr_req.addr  <= CSR_ADDR_W'(addr);
     csr_req.wdata <= wdata;
     csr_req.strb  <= 4'hF;
     do begin
-      @(posedge clk);
+      @(negedge clk);
       waited++;
     end while (csr_rsp.done !== 1'b1 && waited < 10 * CSR_BOUND);
+    rdata = csr_rsp.rdata;
+    error = csr_rsp.error;
+    answered = csr_rsp.done === 1'b1;
+    @(posedge clk);
     csr_req.valid <= 1'b0;
     csr_req.addr  <= CSR_ADDR_W'($urandom);
     csr_req.wdata <= $urandom;
-    rdata = csr_rsp.rdata;
-    error = csr_rsp.error;
     csr_accesses++;
     if (waited > csr_longest) csr_longest = waited;
-    if (csr_rsp.done !== 1'b1) fail($sformatf("access to %05h never answered", addr));
+    if (!answered) fail($sformatf("access to %05h never answered", addr));
     else if (waited > CSR_BOUND) fail($sformatf("access to %05h took %0d cycles", addr, waited));
   endtask
 
@@ -647,9 +653,9 @@ module bqt_cls_police_tb;
   endfunction
 
   function automatic longint unsigned random_rate();
-    case ($urandom_range(
-        9
-    ))
+    int unsigned choice;
+    choice = $urandom_range(9);
+    case (choice)
       0:       return RATE_MIN;
       1:       return RATE_MAX;
       default: return log_uniform(RATE_MIN, RATE_MAX);
@@ -657,9 +663,9 @@ module bqt_cls_police_tb;
   endfunction
 
   function automatic int unsigned random_burst();
-    case ($urandom_range(
-        9
-    ))
+    int unsigned choice;
+    choice = $urandom_range(9);
+    case (choice)
       0:       return BURST_MIN;
       1:       return BURST_MAX;
       default: return int'(log_uniform(BURST_MIN, BURST_MAX));
@@ -667,9 +673,9 @@ module bqt_cls_police_tb;
   endfunction
 
   function automatic int random_adjust();
-    case ($urandom_range(
-        7
-    ))
+    int unsigned choice;
+    choice = $urandom_range(7);
+    case (choice)
       0:       return -128;
       1:       return 127;
       2:       return 0;
@@ -695,6 +701,7 @@ module bqt_cls_police_tb;
   int unsigned hot_services[$];
 
   function automatic frame_t random_frame();
+    int unsigned choice;
     frame_t spec;
     spec.port = $urandom_range(15);
     if ($urandom_range(3) == 0 || hot_services.size() == 0)
@@ -711,9 +718,8 @@ module bqt_cls_police_tb;
     spec.color_aware  = $urandom_range(1);
     spec.red_drop     = $urandom_range(2) == 0;
     spec.express      = $urandom_range(19) == 0;
-    case ($urandom_range(
-        19
-    ))
+    choice            = $urandom_range(19);
+    case (choice)
       0:       spec.length = $urandom_range(13);
       1:       spec.length = $urandom_range(CFG.max_frame_bytes + 1, LEN_MAX);
       2, 3:    spec.length = $urandom_range(14, CFG.max_frame_bytes);
@@ -761,9 +767,9 @@ module bqt_cls_police_tb;
   endtask
 
   function automatic int unsigned random_gap();
-    case ($urandom_range(
-        9
-    ))
+    int unsigned choice;
+    choice = $urandom_range(9);
+    case (choice)
       0, 1, 2, 3: return 2;
       4, 5:       return $urandom_range(3, 8);
       6, 7:       return $urandom_range(9, 64);
@@ -788,9 +794,9 @@ module bqt_cls_police_tb;
     level_known = 1'b1;
     level_low   = '{0, 0};
     level_high  = '{0, 0};
-    @(posedge clk);
+    @(negedge clk);
     while (init_done !== 1'b1 && waited < 4 * INIT_BOUND) begin
-      @(posedge clk);
+      @(negedge clk);
       waited++;
     end
     if (waited > INIT_BOUND) fail($sformatf("init_done after %0d cycles", waited));
@@ -1031,10 +1037,8 @@ module bqt_cls_police_tb;
 
   initial begin
     string       tests;
-    int unsigned frames;
     int unsigned idle_frames;
     if (!$value$plusargs("TESTS=%s", tests)) tests = "all";
-    if (!$value$plusargs("FRAMES=%d", frames)) frames = 20000;
     if (!$value$plusargs("IDLE_FRAMES=%d", idle_frames)) idle_frames = 4;
     #1 rst_n = 1'b0;
     classified = junk_class();
@@ -1046,8 +1050,8 @@ module bqt_cls_police_tb;
     if (tests == "all" || tests == "edges") test_edges();
     if (tests == "all" || tests == "distance") test_distance();
     if (tests == "all" || tests == "backlog") test_backlog(4);
-    if (tests == "all" || tests == "levels") test_levels(frames / 20);
-    if (tests == "all" || tests == "random") test_random(frames);
+    if (tests == "all" || tests == "levels") test_levels(FRAMES / 20);
+    if (tests == "all" || tests == "random") test_random(FRAMES);
     if (tests == "all" || tests == "reset") test_reset();
     if (tests == "all" || tests == "idle") test_idle(idle_frames);
     settle();
