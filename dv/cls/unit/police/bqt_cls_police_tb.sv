@@ -5,7 +5,8 @@
 
 module bqt_cls_police_tb #(
     parameter bit          FULL   = 1'b0,
-    parameter int unsigned FRAMES = 20000
+    parameter int unsigned FRAMES = 20000,
+    parameter int unsigned RACES  = 300
 );
   import bqt_pkg::TS_W;
   import bqt_pkg::COLOR_W;
@@ -13,12 +14,10 @@ module bqt_cls_police_tb #(
   import bqt_pkg::PORT_W;
   import bqt_pkg::QID_W;
   import bqt_pkg::CSR_ADDR_W;
-  import bqt_pkg::CSR_DATA_W;
   import bqt_pkg::bqt_tuser_in_t;
   import bqt_pkg::bqt_csr_req_t;
   import bqt_pkg::bqt_csr_rsp_t;
   import bqt_cls_pkg::*;
-
 
   // ==========================================================================
   // Model
@@ -57,6 +56,8 @@ module bqt_cls_police_tb #(
     output longint unsigned committed,
     output longint unsigned peak
   );
+  import "DPI-C" function int bqt_cls_model_save();
+  import "DPI-C" function void bqt_cls_model_restore(input int unsigned handle);
   import "DPI-C" function void bqt_cls_model_levels_at(
     input int unsigned level,
     input int unsigned index,
@@ -74,7 +75,6 @@ module bqt_cls_police_tb #(
   localparam int unsigned POLICERS = cfg_policers(CFG);
   localparam int unsigned PROFILES = CFG.profiles;
   localparam int unsigned RECORDS = CFG.records;
-  localparam int unsigned MAX_BEATS = cfg_max_beats(CFG);
   localparam int unsigned LEN_MAX = (1 << LEN_W) - 1;
 
   // The lookup hands a frame over this many cycles after its last beat
@@ -176,6 +176,7 @@ module bqt_cls_police_tb #(
     int unsigned             pushed;
     int unsigned             ahead;
     int unsigned             id;
+    bit                      deferred;
   } decision_want_t;
 
   typedef struct {
@@ -190,6 +191,17 @@ module bqt_cls_police_tb #(
     logic [LEN_W-1:0]     length;
     int unsigned          id;
   } svc_want_t;
+
+  // Outputs recorded while a race is open, judged once it has ended
+  typedef struct {
+    decision_want_t decided;
+    int unsigned    cycle;
+  } seen_t;
+
+  bit             deferring = 1'b0;
+  seen_t          seen_decisions     [$];
+  port_want_t     seen_ports         [$];
+  svc_want_t      seen_svcs          [$];
 
   decision_want_t decision_queue     [$];
   port_want_t     port_queue         [$];
@@ -244,6 +256,26 @@ module bqt_cls_police_tb #(
     want = decision_queue.pop_front();
     frames_decided++;
     latency = count - want.pushed;
+    if (latency > DECIDE_BOUND + WAIT_COST * want.ahead) begin
+      fail($sformatf(
+           "frame %0d: decided %0d cycles after it arrived behind %0d frames",
+           want.id,
+           latency,
+           want.ahead
+           ));
+    end
+    if (want.ahead == 0 && latency > longest_alone) longest_alone = latency;
+    if (want.deferred) begin
+      seen_t seen;
+      seen.decided            = want;
+      seen.decided.keep       = decision.keep;
+      seen.decided.beats      = decision.beats;
+      seen.decided.last_bytes = decision.last_bytes;
+      seen.decided.tuser      = decision.tuser;
+      seen.cycle              = count;
+      seen_decisions.push_back(seen);
+      return;
+    end
     if (decision.keep !== want.keep) begin
       fail($sformatf("frame %0d: keep %b, expected %b", want.id, decision.keep, want.keep));
     end
@@ -262,19 +294,16 @@ module bqt_cls_police_tb #(
            "frame %0d: tuser %p, expected %p", want.id, bqt_tuser_in_t'(decision.tuser), want.tuser
            ));
     end
-    if (latency > DECIDE_BOUND + WAIT_COST * want.ahead) begin
-      fail($sformatf(
-           "frame %0d: decided %0d cycles after it arrived behind %0d frames",
-           want.id,
-           latency,
-           want.ahead
-           ));
-    end
-    if (want.ahead == 0 && latency > longest_alone) longest_alone = latency;
   endfunction
 
   function automatic void check_port_stat();
     port_want_t want;
+    if (deferring) begin
+      want.port   = port_stat.port;
+      want.reason = port_stat.reason;
+      seen_ports.push_back(want);
+      return;
+    end
     if (port_queue.size() == 0) begin
       fail("port statistic with no frame decided");
       return;
@@ -294,12 +323,19 @@ module bqt_cls_police_tb #(
 
   function automatic void check_svc_stat();
     svc_want_t want;
+    svc_events++;
+    if (deferring) begin
+      want.service = svc_stat.service;
+      want.color   = svc_stat.color;
+      want.length  = svc_stat.length;
+      seen_svcs.push_back(want);
+      return;
+    end
     if (svc_queue.size() == 0) begin
       fail("service statistic with no frame policed");
       return;
     end
     want = svc_queue.pop_front();
-    svc_events++;
     if (svc_stat.service !== want.service || svc_stat.color !== want.color ||
         svc_stat.length !== want.length) begin
       fail($sformatf(
@@ -430,71 +466,99 @@ module bqt_cls_police_tb #(
     return item;
   endfunction
 
+  // The model counts time in 32 bits, the unit in TIME_W
+  typedef struct {
+    frame_t         spec;
+    bqt_cls_class_t item;
+    int unsigned    time_stamp;
+  } sent_t;
+
+  sent_t episode[$];
+
+  // The model's outcome of one frame. Returns 1 when the frame reached its
+  // service's policers and so makes a service statistic.
+  function automatic bit model_step(sent_t sent, output decision_want_t decided,
+                                    output port_want_t counted, output svc_want_t policed);
+    int unsigned color;
+    int          reason;
+    reason = bqt_cls_model_police(
+        sent.spec.port,
+        sent.time_stamp,
+        sent.item.frame.mac_error,
+        sent.item.frame.too_long,
+        sent.item.frame.keep_error,
+        sent.item.frame.runt,
+        sent.spec.miss_drop,
+        sent.spec.service_off,
+        sent.spec.service,
+        sent.spec.class_id,
+        sent.spec.color,
+        sent.spec.color_aware,
+        sent.spec.red_drop,
+        sent.spec.express,
+        sent.item.frame.length,
+        color
+    );
+    decided = '{default: 0};
+    decided.keep = reason == CLS_KEPT;
+    decided.beats = sent.item.frame.beats;
+    decided.last_bytes = sent.item.frame.last_bytes;
+    decided.tuser.timestamp = sent.item.frame.timestamp;
+    decided.tuser.color = COLOR_W'(color);
+    decided.tuser.prio = sent.item.prio;
+    decided.tuser.port = sent.item.frame.port;
+    decided.tuser.qid = sent.item.qid;
+    counted = '{default: 0};
+    counted.port = sent.item.frame.port;
+    counted.reason = REASON_W'(reason);
+    policed = '{default: 0};
+    policed.service = sent.item.service;
+    policed.color = COLOR_W'(color);
+    policed.length = sent.item.frame.length;
+    return reason == CLS_KEPT || reason == CLS_DROP_RED;
+  endfunction
+
+  function automatic void tally(decision_want_t decided, port_want_t counted);
+    reason_count[counted.reason]++;
+    if (decided.keep || counted.reason == CLS_DROP_RED) color_count[decided.tuser.color]++;
+  endfunction
+
   // Offer a frame in the next cycle, stamped as the top level stamps it,
   // then hold the line idle until gap cycles have passed. Frames wait while
   // every record is in flight. The testbench reads its own state at the
   // falling edge and drives at the rising edge, so that the order in which
-  // a simulator resumes processes at an edge never matters.
+  // a simulator resumes processes at an edge never matters. While a race is
+  // open the frame is only recorded.
   task automatic send(frame_t spec, int unsigned gap);
-    bqt_cls_class_t item;
+    sent_t          sent;
     decision_want_t decided;
     port_want_t     counted;
     svc_want_t      policed;
-    int unsigned    time_stamp;
-    int unsigned    color;
-    int             reason;
     if (gap < 2) $fatal(1, "bqt_cls_police_tb: frames are at least one slot apart");
     do @(negedge clk); while (in_flight() >= RECORDS);
-    time_stamp = count + 1 - FRAME_LAG;
-    item = build(spec, time_stamp);
-    reason = bqt_cls_model_police(
-        spec.port,
-        time_stamp,
-        item.frame.mac_error,
-        item.frame.too_long,
-        item.frame.keep_error,
-        item.frame.runt,
-        spec.miss_drop,
-        spec.service_off,
-        spec.service,
-        spec.class_id,
-        spec.color,
-        spec.color_aware,
-        spec.red_drop,
-        spec.express,
-        item.frame.length,
-        color
-    );
-
-    decided.keep = reason == CLS_KEPT;
-    decided.beats = item.frame.beats;
-    decided.last_bytes = item.frame.last_bytes;
-    decided.tuser.timestamp = item.frame.timestamp;
-    decided.tuser.color = COLOR_W'(color);
-    decided.tuser.prio = item.prio;
-    decided.tuser.port = item.frame.port;
-    decided.tuser.qid = item.qid;
-    decided.pushed = count + 1;
-    decided.ahead = in_flight();
-    decided.id = frames_sent;
-    counted.port = item.frame.port;
-    counted.reason = REASON_W'(reason);
-    counted.id = frames_sent;
-    decision_queue.push_back(decided);
-    port_queue.push_back(counted);
-    if (reason == CLS_KEPT || reason == CLS_DROP_RED) begin
-      policed.service = item.service;
-      policed.color   = COLOR_W'(color);
-      policed.length  = item.frame.length;
-      policed.id      = frames_sent;
-      svc_queue.push_back(policed);
+    sent.spec       = spec;
+    sent.time_stamp = count + 1 - FRAME_LAG;
+    sent.item       = build(spec, sent.time_stamp);
+    if (deferring) begin
+      decided          = '{default: 0};
+      decided.deferred = 1'b1;
+      episode.push_back(sent);
+    end else begin
+      bit reached = model_step(sent, decided, counted, policed);
+      tally(decided, counted);
+      counted.id = frames_sent;
+      policed.id = frames_sent;
+      port_queue.push_back(counted);
+      if (reached) svc_queue.push_back(policed);
     end
-    reason_count[reason]++;
-    color_count[color]++;
+    decided.pushed = count + 1;
+    decided.ahead  = in_flight();
+    decided.id     = frames_sent;
+    decision_queue.push_back(decided);
     frames_sent++;
 
     @(posedge clk);
-    classified <= item;
+    classified <= sent.item;
     @(posedge clk);
     idle();
     repeat (gap - 2) @(posedge clk);
@@ -521,16 +585,20 @@ module bqt_cls_police_tb #(
 
   // Levels captured by the latest policer read, as a range: what the frames
   // left, and that filled up to the read
+  int unsigned     csr_started = 0;
+  int unsigned     csr_done = 0;
   longint unsigned level_low          [2];
   bit              profiled           [int unsigned];
   longint unsigned level_high         [2];
   bit              level_known = 1'b0;
+  string           level_owner = "";
 
   task automatic csr(bit write, int unsigned addr, int unsigned wdata, output int unsigned rdata,
                      output bit error);
     int unsigned waited = 0;
     bit          answered;
     @(negedge clk);
+    csr_started = count + 1;
     @(posedge clk);
     csr_req.valid <= 1'b1;
     csr_req.write <= write;
@@ -544,6 +612,7 @@ module bqt_cls_police_tb #(
     rdata = csr_rsp.rdata;
     error = csr_rsp.error;
     answered = csr_rsp.done === 1'b1;
+    csr_done = count;
     @(posedge clk);
     csr_req.valid <= 1'b0;
     csr_req.addr  <= CSR_ADDR_W'($urandom);
@@ -597,7 +666,8 @@ module bqt_cls_police_tb #(
         level_reads++;
         if (rdata < level_low[level] || rdata > level_high[level]) begin
           fail($sformatf(
-               "%s level %0d, expected %0d to %0d",
+               "%s level %s %0d, expected %0d to %0d",
+               level_owner,
                level == 0 ? "C" : "P",
                rdata,
                level_low[level],
@@ -618,6 +688,7 @@ module bqt_cls_police_tb #(
       bqt_cls_model_levels_at(kind, index, count - FRAME_LAG, c, p);
       level_high  = '{c, p};
       level_known = quiet;
+      level_owner = $sformatf("%s policer %0d", kind == CLASS_LEVEL ? "class" : "service", index);
     end
   endtask
 
@@ -920,6 +991,208 @@ module bqt_cls_police_tb #(
     report("exact edges", start_errors);
   endtask
 
+  // A race of one policer write and the frames on that policer: the write
+  // falls between two of the frames, after every frame decided before the
+  // write started and before every frame whose last beat came after it
+  // completed. Every position in that window is tried on the model from a
+  // snapshot, and the outputs and the levels read afterwards must match one.
+  task automatic test_write_race(int unsigned episodes);
+    int unsigned start_errors = errors;
+    int unsigned inside_window = 0;
+    write_profile(1, 64'd2 << 26, 64'd4 << 26, 4000, 8000, 0);
+    write_profile(2, 64'd3 << 26, 64'd6 << 26, 6000, 9000, -16);
+    write_profile(3, 64'd1 << 25, 64'd1 << 26, 2500, 5000, 20);
+    for (int unsigned round = 0; round < episodes; round++) begin
+      int unsigned service = $urandom_range(SERVICES - 1);
+      int unsigned index = CLASSES * service + $urandom_range(7);
+      int unsigned level = $urandom_range(1);
+      int unsigned addr = policer_addr(level, level == CLASS_LEVEL ? index : service);
+      int unsigned profile = $urandom_range(3);
+      int unsigned delay = $urandom_range(40);
+      int unsigned levels                                                             [4];
+      int unsigned profiles                                                           [2];
+      int unsigned read_at;
+      int unsigned started;
+      int unsigned done;
+      int unsigned handle;
+      int unsigned rdata;
+      bit          error;
+      frame_t      spec = policed_frame();
+      spec.service = service;
+
+      settle();
+      write_policer(CLASS_LEVEL, index, 1);
+      write_policer(SERVICE_LEVEL, service, 2);
+      repeat ($urandom_range(
+          6
+      )) begin
+        spec.class_id = index % CLASSES;
+        spec.length   = $urandom_range(800, 1500);
+        send(spec, 2);
+      end
+      settle();
+
+      handle = bqt_cls_model_save();
+      deferring = 1'b1;
+      episode.delete();
+      seen_decisions.delete();
+      seen_ports.delete();
+      seen_svcs.delete();
+      fork
+        repeat ($urandom_range(
+            6, 12
+        )) begin
+          spec.class_id = $urandom_range(3) == 0 ? (index % CLASSES) ^ 1 : index % CLASSES;
+          spec.length   = $urandom_range(200, 1500);
+          send(spec, $urandom_range(2, 6));
+        end
+        begin
+          repeat (delay) @(posedge clk);
+          csr(1'b1, addr, profile, rdata, error);
+          started = csr_started;
+          done    = csr_done;
+          if (error) fail($sformatf("policer write to %05h refused", addr));
+        end
+      join
+      settle();
+      deferring = 1'b0;
+
+      csr(1'b0, policer_addr(CLASS_LEVEL, index), 0, profiles[0], error);
+      csr(1'b0, LEVEL_C_ADDR, 0, levels[0], error);
+      csr(1'b0, LEVEL_P_ADDR, 0, levels[1], error);
+      csr(1'b0, policer_addr(SERVICE_LEVEL, service), 0, profiles[1], error);
+      csr(1'b0, LEVEL_C_ADDR, 0, levels[2], error);
+      csr(1'b0, LEVEL_P_ADDR, 0, levels[3], error);
+      read_at = count;
+
+      if (resolve_race(
+              handle, addr, profile, started, done, index, service, profiles, levels, read_at
+          )) begin
+        inside_window++;
+      end
+    end
+    $display("bqt_cls_police_tb: %0d of %0d policer writes met a frame inside their window",
+             inside_window, episodes);
+    report("policer write races", start_errors);
+  endtask
+
+  // Replays the race with the write at each position of its window, and
+  // keeps the model in the first branch that explains what was seen.
+  // Returns 1 when the window held more than one position.
+  function automatic bit resolve_race(int unsigned handle, int unsigned addr, int unsigned profile,
+                                      int unsigned started, int unsigned done, int unsigned index,
+                                      int unsigned service, int unsigned profiles[2],
+                                      int unsigned levels[4], int unsigned read_at);
+    int unsigned frames = episode.size();
+    int unsigned first = 0;
+    int unsigned last = frames;
+    string       why;
+    if (seen_decisions.size() != frames || seen_ports.size() != frames) begin
+      fail($sformatf(
+           "race: %0d frames, %0d decisions, %0d port statistics",
+           frames,
+           seen_decisions.size(),
+           seen_ports.size()
+           ));
+      return 1'b0;
+    end
+    for (int unsigned j = 0; j < frames; j++) begin
+      if (seen_decisions[j].cycle < started) first = j + 1;
+    end
+    for (int unsigned j = frames; j > 0; j--) begin
+      if (episode[j-1].time_stamp > done) last = j - 1;
+    end
+    for (int unsigned at = first; at <= last; at++) begin
+      bqt_cls_model_restore(handle);
+      why = replay_race(at, addr, profile, index, service, profiles, levels, read_at);
+      if (why == "") return last > first;
+    end
+    fail($sformatf(
+         "policer write %05h <- %0d (cycles %0d to %0d) fits no place %0d to %0d of %0d frames: %s",
+         addr,
+         profile,
+         started,
+         done,
+         first,
+         last,
+         frames,
+         why
+         ));
+    return 1'b0;
+  endfunction
+
+  // What differs when the write falls before frame at of the race, or
+  // nothing
+  function automatic string replay_race(
+      int unsigned at, int unsigned addr, int unsigned profile, int unsigned index,
+      int unsigned service, int unsigned profiles[2], int unsigned levels[4], int unsigned read_at);
+    int unsigned     policed = 0;
+    longint unsigned low         [4];
+    longint unsigned high        [4];
+    for (int unsigned j = 0; j <= episode.size(); j++) begin
+      decision_want_t decided;
+      port_want_t     counted;
+      svc_want_t      charged;
+      bit             reached;
+      if (j == at) bqt_cls_model_write(addr, profile);
+      if (j == episode.size()) break;
+      reached = model_step(episode[j], decided, counted, charged);
+      if (seen_decisions[j].decided.keep !== decided.keep ||
+          seen_decisions[j].decided.beats !== decided.beats ||
+          seen_decisions[j].decided.last_bytes !== decided.last_bytes ||
+          (decided.keep && seen_decisions[j].decided.tuser !== decided.tuser)) begin
+        return $sformatf(
+            "frame %0d of the race kept %b color %0d, model %b color %0d",
+            j,
+            seen_decisions[j].decided.keep,
+            seen_decisions[j].decided.tuser.color,
+            decided.keep,
+            decided.tuser.color
+        );
+      end
+      if (seen_ports[j].reason !== counted.reason || seen_ports[j].port !== counted.port) begin
+        return $sformatf(
+            "frame %0d of the race: port statistic reason %0d, model %0d",
+            j,
+            seen_ports[j].reason,
+            counted.reason
+        );
+      end
+      if (reached) begin
+        if (policed >= seen_svcs.size() || seen_svcs[policed].color !== charged.color ||
+            seen_svcs[policed].service !== charged.service ||
+            seen_svcs[policed].length !== charged.length) begin
+          return $sformatf("frame %0d of the race: service statistic differs", j);
+        end
+        policed++;
+      end
+    end
+    if (policed != seen_svcs.size()) return "service statistics";
+    for (int unsigned level = CLASS_LEVEL; level <= SERVICE_LEVEL; level++) begin
+      int unsigned want;
+      void'(bqt_cls_model_read(policer_addr(level, level == CLASS_LEVEL ? index : service), want));
+      if (profiles[level] != want)
+        return $sformatf("policer reads profile %0d, model %0d", profiles[level], want);
+    end
+    bqt_cls_model_levels(CLASS_LEVEL, index, low[0], low[1]);
+    bqt_cls_model_levels(SERVICE_LEVEL, service, low[2], low[3]);
+    bqt_cls_model_levels_at(CLASS_LEVEL, index, read_at - FRAME_LAG, high[0], high[1]);
+    bqt_cls_model_levels_at(SERVICE_LEVEL, service, read_at - FRAME_LAG, high[2], high[3]);
+    for (int unsigned k = 0; k < 4; k++) begin
+      if (levels[k] < low[k] || levels[k] > high[k]) begin
+        return $sformatf(
+            "%s level %s read %0d, model %0d to %0d",
+            k < 2 ? "class" : "service",
+            k % 2 ? "P" : "C",
+            levels[k],
+            low[k],
+            high[k]
+        );
+      end
+    end
+    return "";
+  endfunction
+
   // Bursts at one frame a slot, so that the records fill and frames wait
   // while sweep slots pass
   task automatic test_backlog(int unsigned bursts);
@@ -982,6 +1255,47 @@ module bqt_cls_police_tb #(
     report("random traffic", start_errors);
   endtask
 
+  // Fills whose interval holds the wrap of the 20-bit count. A class
+  // policer and a service policer are drained just before the wrap. The
+  // class policer meets a frame just after it, and the service policer is
+  // left to the sweep for a while before its next frame.
+  task automatic test_wrap(int unsigned wraps);
+    int unsigned start_errors = errors;
+    frame_t      spec = policed_frame();
+    write_profile(1, 64'd1 << 26, 64'd2 << 26, 3000, 6000, 0);
+    spec.color_aware = 1'b0;
+    spec.red_drop    = 1'b0;
+    spec.length      = 1500;
+    for (int unsigned round = 0; round < wraps; round++) begin
+      int unsigned service = $urandom_range(SERVICES - 1);
+      int unsigned index = CLASSES * service + $urandom_range(7);
+      int unsigned swept = (service + 1) % SERVICES;
+      int unsigned wrap_at = (count | ((1 << TIME_W) - 1)) + 1;
+      int unsigned lead = $urandom_range(20, 400);
+      int unsigned lag = $urandom_range(20, 400);
+      settle();
+      write_policer(CLASS_LEVEL, index, 1);
+      write_policer(SERVICE_LEVEL, service, 0);
+      write_policer(SERVICE_LEVEL, swept, 1);
+      while (count + FRAME_LAG + lead < wrap_at) @(negedge clk);
+      spec.class_id = index % CLASSES;
+      for (int unsigned n = 0; n < 6; n++) begin
+        spec.service = n < 3 ? service : swept;
+        send(spec, 2);
+      end
+      while (count + FRAME_LAG < wrap_at + lag) @(negedge clk);
+      spec.service = service;
+      send(spec, 2);
+      repeat (2 * SWEEP_PERIOD * SERVICES) @(negedge clk);
+      spec.service = swept;
+      send(spec, 2);
+      settle();
+      read_levels(CLASS_LEVEL, index);
+      read_levels(SERVICE_LEVEL, swept);
+    end
+    report("fills across the wrap", start_errors);
+  endtask
+
   // Frames hundreds of thousands of cycles apart on slow policers, across
   // the wrap of the count, so that many sweep fills compose into each fill
   task automatic test_idle(int unsigned frames);
@@ -1035,6 +1349,15 @@ module bqt_cls_police_tb #(
   // Sequence
   // ==========================================================================
 
+  // A test runs when the list names it, or names all
+  function automatic bit selected(string tests, string name);
+    if (tests == "all") return 1'b1;
+    for (int at = 0; at + name.len() <= tests.len(); at++) begin
+      if (tests.substr(at, at + name.len() - 1) == name) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   initial begin
     string       tests;
     int unsigned idle_frames;
@@ -1046,14 +1369,16 @@ module bqt_cls_police_tb #(
     csr_req = '0;
 
     start();
-    if (tests == "all" || tests == "registers") test_registers();
-    if (tests == "all" || tests == "edges") test_edges();
-    if (tests == "all" || tests == "distance") test_distance();
-    if (tests == "all" || tests == "backlog") test_backlog(4);
-    if (tests == "all" || tests == "levels") test_levels(FRAMES / 20);
-    if (tests == "all" || tests == "random") test_random(FRAMES);
-    if (tests == "all" || tests == "reset") test_reset();
-    if (tests == "all" || tests == "idle") test_idle(idle_frames);
+    if (selected(tests, "registers")) test_registers();
+    if (selected(tests, "edges")) test_edges();
+    if (selected(tests, "distance")) test_distance();
+    if (selected(tests, "backlog")) test_backlog(4);
+    if (selected(tests, "race")) test_write_race(RACES);
+    if (selected(tests, "levels")) test_levels(FRAMES / 20);
+    if (selected(tests, "random")) test_random(FRAMES);
+    if (selected(tests, "reset")) test_reset();
+    if (selected(tests, "idle")) test_idle(idle_frames);
+    if (selected(tests, "wrap")) test_wrap(2);
     settle();
 
     $display("bqt_cls_police_tb: %0d frames sent, %0d decided, %0d lost in resets", frames_sent,
