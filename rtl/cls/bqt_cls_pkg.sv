@@ -256,9 +256,11 @@ package bqt_cls_pkg;
     logic [DATA_W-1:0] data;
   } bqt_cls_rd_rsp_t;
 
-  // Frame done, egress to buf: its beats and its record are free
+  // Buffer space handed back by egress, one beat per read of a kept frame or
+  // every beat of a dropped one. The frame's record goes with its last beats.
   typedef struct packed {
     logic               valid;
+    logic               last;
     logic [BEATS_W-1:0] beats;
   } bqt_cls_free_t;
 

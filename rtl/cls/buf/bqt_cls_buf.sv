@@ -222,8 +222,10 @@ module bqt_cls_buf
   logic [ADDR_W-1:0] wr_ptr_q;
   logic [ADDR_W-1:0] free_ptr_q;
   logic [USED_W-1:0] freed;
+  logic              frame_done;
 
   assign freed = frame_free.valid ? USED_W'(frame_free.beats) : '0;
+  assign frame_done = frame_free.valid && frame_free.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,7 +241,7 @@ module bqt_cls_buf
         free_ptr_q <= ADDR_W'(buffer_add(CFG, BEATS_W'(free_ptr_q), frame_free.beats));
       end
       used_q    <= used_q + USED_W'(write) - freed;
-      records_q <= records_q + RECORD_W'(sop) - RECORD_W'(frame_free.valid);
+      records_q <= records_q + RECORD_W'(sop) - RECORD_W'(frame_done);
     end
   end
 
@@ -290,12 +292,16 @@ module bqt_cls_buf
     else $fatal(1, "bqt_cls_buf: header is not two beats");
   end
 
-  // Beats written per frame, in arrival order, to check each free
+  // Beats written per frame, in arrival order, to check the frees
   logic        [BEATS_W-1:0] written_beats[RECORDS];
   int unsigned               done_head_q;
   int unsigned               done_tail_q;
   int unsigned               done_count_q;
   int unsigned               done_beats_q;
+  int unsigned               head_freed_q;
+  int unsigned               head_freed;
+
+  assign head_freed = head_freed_q + int'(frame_free.beats);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -303,15 +309,19 @@ module bqt_cls_buf
       done_tail_q  <= 0;
       done_count_q <= 0;
       done_beats_q <= 0;
+      head_freed_q <= 0;
     end else begin
       if (eop) begin
         written_beats[done_tail_q] <= frame_beats;
         done_tail_q                <= (done_tail_q + 1) % RECORDS;
       end
-      if (frame_free.valid) begin
-        done_head_q <= (done_head_q + 1) % RECORDS;
+      if (frame_done) begin
+        done_head_q  <= (done_head_q + 1) % RECORDS;
+        head_freed_q <= 0;
+      end else if (frame_free.valid) begin
+        head_freed_q <= head_freed;
       end
-      done_count_q <= done_count_q + int'(eop) - int'(frame_free.valid);
+      done_count_q <= done_count_q + int'(eop) - int'(frame_done);
       done_beats_q <= done_beats_q + (eop ? int'(frame_beats) : 0) - int'(freed);
     end
   end
@@ -327,7 +337,7 @@ module bqt_cls_buf
 
   bqt_cls_buf_records :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (sop |-> !records_full) and (frame_free.valid |-> records_q != '0))
+      (sop |-> !records_full) and (frame_done |-> records_q != '0))
   else $error("bqt_cls_buf: frame records out of range (%0d)", records_q);
 
   bqt_cls_buf_free_known :
@@ -336,12 +346,15 @@ module bqt_cls_buf
 
   bqt_cls_buf_free_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frame_free.valid && done_count_q != 0 |-> frame_free.beats == written_beats[done_head_q])
+      frame_free.valid && done_count_q != 0 |-> frame_free.beats != '0 &&
+      head_freed <= int'(written_beats[done_head_q]) &&
+      frame_free.last == (head_freed == int'(written_beats[done_head_q])))
   else
     $error(
-        "bqt_cls_buf: %0d beats freed for a frame of %0d",
-        frame_free.beats,
-        written_beats[done_head_q]
+        "bqt_cls_buf: %0d of %0d beats freed, last %b",
+        head_freed,
+        written_beats[done_head_q],
+        frame_free.last
     );
 
   bqt_cls_buf_read_written :

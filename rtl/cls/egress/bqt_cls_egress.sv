@@ -167,6 +167,7 @@ module bqt_cls_egress
   logic                      read;
   logic                      drop;
   logic                      free_valid_q;
+  logic                      free_last_q;
   logic   [     BEATS_W-1:0] free_beats_q;
   logic                      meta_valid_q;
   logic                      meta_last_q;
@@ -195,16 +196,17 @@ module bqt_cls_egress
       end else if (drop) begin
         rd_ptr_q <= ADDR_W'(buffer_add(CFG, BEATS_W'(rd_ptr_q), head.beats));
       end
-      free_valid_q <= pop;
+      free_valid_q <= read || drop;
       meta_valid_q <= read;
     end
   end
 
-  // A kept frame is freed the cycle after its last read, so its space is
-  // never rewritten before the read has taken its data.
+  // Each beat read is handed back the cycle after its read, once the RAM
+  // output holds its data, so a write into the freed word cannot reach it.
   always_ff @(posedge clk) begin
-    if (pop) begin
-      free_beats_q <= head.beats;
+    if (read || drop) begin
+      free_last_q  <= pop;
+      free_beats_q <= drop ? head.beats : BEATS_W'(1);
     end
     if (read) begin
       meta_last_q  <= head_last;
@@ -222,6 +224,7 @@ module bqt_cls_egress
   always_comb begin
     frame_free       = '0;
     frame_free.valid = free_valid_q;
+    frame_free.last  = free_last_q;
     frame_free.beats = free_beats_q;
   end
 
