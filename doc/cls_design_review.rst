@@ -48,7 +48,7 @@ classifier's testbench and none of them has run yet.
      - High
      - The specification gives the worst-case delay from a frame's first beat
        offered on ``s_axis`` to its SOP on ``m_axis``, counting every beat
-       ahead in the buffer (352 cycles, 977.8 ns). Integrators add it to the
+       ahead in the buffer (305 cycles, 847.2 ns). Integrators add it to the
        upstream response configured in Bequia-TM.
      - ``top_cls_combined_1`` (incast into Bequia-TM with jumbo frames of
        other ports ahead of lossless frames, the response configured with

@@ -293,8 +293,9 @@ is in error. These four conditions drop the frame without policing (section
 ---------------------------
 
 Accepted beats are written into a frame buffer of buffer_beats beats, and
-each frame holds a record from its SOP. Egress frees the frame's
-beats and its record when it has sent or skipped the frame. Only the record
+each frame holds a record from its SOP. Egress frees each beat of a kept frame
+as it reads it, every beat of a dropped frame at once, and the frame's record
+with its last beat. Only the record
 is taken at SOP, and no buffer space is reserved. A frame that has started
 always completes, because the frames ahead of it are whole and will be
 decided and leave, and the buffer holds a frame of maximum length.
@@ -882,38 +883,69 @@ The worst-case delay D runs from the cycle in which a frame's first beat is
 offered on ``s_axis`` to the cycle in which that frame's first beat is
 presented on ``m_axis``, with ``m_axis_tready`` high from the offer on and the
 frame's beats offered back to back. Any later beat of the frame waits less. D
-counts every beat ahead of the frame in the buffer, and its terms are given in
-the following table for the full-size configuration.
+is the larger of two paths, whose terms use the symbols of the following
+table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 75 25
+   :widths: 12 58 15 15
 
-   * - Term
-     - Cycles
-   * - Decision and first beat of the frame at the head of the buffer, whose
-       last beat was accepted before the offer
-     - 32
-   * - A full buffer of beats ahead, sent at one beat a cycle (skipped
-       frames cost at most one cycle each, no more than their beats)
+   * - Symbol
+     - Meaning
+     - Full
+     - Small
+   * - N
+     - Beats of the frame buffer (buffer_beats)
      - 256
-   * - The frame's own beats that enter only after the last frame ahead is
-       freed: a 144-beat frame behind a full buffer whose last frame also has
-       144 beats finds 256 - 144 = 112 beats free before that
+     - 64
+   * - M
+     - Most beats written for one frame
+     - 144
      - 32
-   * - Latency from the frame's own last beat to its first beat on
-       ``m_axis``
+   * - T
+     - Bound from a last beat to its decision
+     - 28
+     - 28
+   * - H
+     - min(M, N - records + 1), the most beats the oldest frame can still
+       hold when every record is taken
+     - 129
      - 32
-   * - D
-     - 352 (977.8 ns)
 
-D is under 1 us. It holds while the policer keeps up with arrivals, that is
-while each frame ahead of the frame was decided within 28 cycles of its last
-beat, which is the case for any stream in which at most 15 frames end in any
-16 consecutive slots. Frames that end faster (up to one a slot, possible only
-in bursts above the 100 Gb/s line rate) leave the policer one slot behind for
-every 16 of them, and each frame waiting in the policer when the first beat is
-offered adds at most 3 cycles to D. An integrator adds D to the upstream
+The two paths are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Path
+     - Cycles
+     - Full
+     - Small
+   * - Beats ahead: three beats read ahead by egress and a full buffer, sent
+       at one beat a cycle (a dropped frame ahead costs one cycle)
+     - N + 3
+     - 259
+     - 67
+   * - Own beats: a wait for a record while the oldest frame drains, the
+       frame's own beats, its decision and egress
+     - H + M + T + 4
+     - 305
+     - 96
+   * - D
+     -
+     - 305 (847.2 ns)
+     - 96 (266.7 ns)
+
+With ``m_axis_tready`` high the buffer never holds more than M + T + 1 beats
+(173 of 256 at full size), so it never fills, and a beat held behind a full
+buffer after ``m_axis_tready`` rises waits at most 3 cycles. D is under 1 us.
+It holds while the policer keeps up with arrivals, that is while every frame
+is decided within T cycles of its last beat, which is the case for any stream
+in which at most 15 frames end in any 16 consecutive slots. Frames that end
+faster (up to one a slot, possible only in bursts above the 100 Gb/s line
+rate) leave the policer one slot behind for every 16 of them, and each cycle
+by which a decision comes later than T adds at most one cycle to D. An integrator adds D to the upstream
 response that Bequia-TM is configured for on lossless classes (section 8).
 
 5. Registers
@@ -1344,7 +1376,7 @@ The priority in ``tuser`` is the PFC priority of the ingress port (section
 priorities that the link partners pause. Each port's rule must match the PFC
 mapping of its partner: PCP, or DSCP through PORT_DSCP.
 
-The classifier holds frames for up to D = 352 cycles (977.8 ns, section 4.10)
+The classifier holds frames for up to D = 305 cycles (847.2 ns, section 4.10)
 before Bequia-TM sees their SOP. The upstream response for which Bequia-TM's
 headroom reserves are sized must therefore be the partner's own response plus
 D. Within the 4 us for which Bequia-TM's headroom is sized, the partner's own
