@@ -7,6 +7,7 @@ SHELL      := /bin/bash
 BUILD      := build
 LOG        := $(BUILD)/log
 MODEL_C    := dv/model/bqt_model.c dv/model/bqt_shares.c
+MODEL_CLS_C := dv/cls/model/bqt_cls_model.c
 PYTHON     ?= python3
 
 include tools/flow.mk
@@ -87,17 +88,45 @@ LONG_pause_toggle := pause_toggle 1 +TOGGLE_FIRST=0 +TOGGLE_LAST=95
 LONG_line_rate_mix16_alternate := line_rate 1 +LR_SIZES=alternate +LR_MIXES=mix16
 LONG_line_rate_large_mixed := line_rate 1 +LR_SIZES=mixed +LR_MIXES=quad
 
+# Classifier top-level tests: name, test, seed and plusargs
+CLS_smoke_1       := smoke 1
+CLS_parse_1       := parse 1
+CLS_police_1      := police 1 +POLICE_CYCLES=20000
+CLS_errors_1      := errors 1
+CLS_express_1     := express 1
+CLS_rate_64_1     := rate 1 +RATE_SIZE=64 +RATE_CYCLES=20000
+CLS_rate_64_2     := rate 2 +RATE_SIZE=64 +RATE_POLICERS=random +RATE_CYCLES=20000
+CLS_rate_mix_1    := rate 1 +RATE_SIZE=65 +RATE_CYCLES=20000
+CLS_rate_mix_2    := rate 2 +RATE_SIZE=1518 +RATE_POLICERS=random +RATE_CYCLES=20000
+CLS_rate_mix_3    := rate 3 +RATE_SIZE=9216 +RATE_CYCLES=20000
+CLS_rate_mix_4    := rate 4 +RATE_SIZE=mixed +RATE_POLICERS=random +RATE_CYCLES=20000
+CLS_mixed_rate_1  := rate 1 +RATE_SIZE=jumbo +RATE_CYCLES=20000
+CLS_latency_1     := latency 1
+
+# Full-length classifier runs outside CI: name, test, seed and plusargs
+CLS_LONG_rate_64         := rate 1 +RATE_SIZE=64 +RATE_CYCLES=200000
+CLS_LONG_rate_64_random  := rate 2 +RATE_SIZE=64 +RATE_POLICERS=random +RATE_CYCLES=200000
+CLS_LONG_rate_65         := rate 1 +RATE_SIZE=65 +RATE_CYCLES=200000
+CLS_LONG_rate_1518       := rate 1 +RATE_SIZE=1518 +RATE_POLICERS=random +RATE_CYCLES=200000
+CLS_LONG_rate_9216       := rate 1 +RATE_SIZE=9216 +RATE_CYCLES=200000
+CLS_LONG_rate_mixed      := rate 1 +RATE_SIZE=mixed +RATE_CYCLES=200000
+CLS_LONG_rate_mixed_random := rate 2 +RATE_SIZE=mixed +RATE_POLICERS=random +RATE_CYCLES=200000
+CLS_LONG_mixed_rate      := rate 1 +RATE_SIZE=jumbo +RATE_CYCLES=200000
+
 # Tests that fail today and are listed in the known issues
 KNOWN_FAIL        := top_shaping_1
 
 UNIT_NAMES := $(patsubst UNIT_%,%,$(filter UNIT_%,$(.VARIABLES)))
 LONG_NAMES := $(patsubst LONG_%,%,$(filter LONG_%,$(.VARIABLES)))
 TOP_NAMES  := $(patsubst TOP_%,%,$(filter TOP_%,$(.VARIABLES)))
-RESULTS    := $(UNIT_NAMES:%=$(LOG)/unit_%.result) $(TOP_NAMES:%=$(LOG)/top_%.result)
+CLS_NAMES  := $(patsubst CLS_%,%,$(filter-out CLS_LONG_%,$(filter CLS_%,$(.VARIABLES))))
+CLS_LONG_NAMES := $(patsubst CLS_LONG_%,%,$(filter CLS_LONG_%,$(.VARIABLES)))
+RESULTS    := $(UNIT_NAMES:%=$(LOG)/unit_%.result) $(TOP_NAMES:%=$(LOG)/top_%.result) \
+              $(CLS_NAMES:%=$(LOG)/top_cls_%.result)
 
-.PHONY: all ci lint lint-verilator lint-slang frames-check test long elab clean
+.PHONY: all ci lint lint-verilator lint-slang frames-check frames-check-cls test long elab clean
 
-all: lint elab frames-check test
+all: lint elab frames-check frames-check-cls test
 
 # The proofs, mutants, tests and coverage run side by side in the jobs of
 # this make, and each prints its output whole when it ends
@@ -105,6 +134,7 @@ ci:
 	$(MAKE) --no-print-directory lint
 	$(MAKE) --no-print-directory elab
 	$(MAKE) --no-print-directory frames-check
+	$(MAKE) --no-print-directory frames-check-cls
 	$(MAKE) --no-print-directory -k --output-sync=recurse FORMAL_JOBS= MUTANT_JOBS= COV_JOBS= \
 	  formal mutants coverage test
 
@@ -151,21 +181,38 @@ $(LOG)/top_%.result:
 	@if $(call sim_top,$(word 1,$(TOP_$*)),$(word 2,$(TOP_$*)),$(wordlist 3,9,$(TOP_$*))) \
 	    > $(LOG)/top_$*.log 2>&1 && grep -q "PASSED" $(LOG)/top_$*.log; then echo pass; else echo fail; fi > $@
 
-# The committed frame library must be what its generator writes
+# The classifier's tests share the runner, and a shorter stem picks this rule
+$(LOG)/top_cls_%.result:
+	@mkdir -p $(LOG)
+	@if $(call sim_cls_top,$(word 1,$(CLS_$*)),$(word 2,$(CLS_$*)),$(wordlist 3,9,$(CLS_$*))) \
+	    > $(LOG)/top_cls_$*.log 2>&1 && grep -q "PASSED" $(LOG)/top_cls_$*.log; then echo pass; else echo fail; fi > $@
+
+# The committed frame libraries must be what their generators write
 frames-check:
 	@mkdir -p $(BUILD)
 	$(PYTHON) dv/tests/cases/gen_frames.py --seed 2026 --out $(BUILD)/frames.hex
 	cmp $(BUILD)/frames.hex dv/tests/cases/frames.hex
 
+frames-check-cls:
+	@mkdir -p $(BUILD)
+	$(PYTHON) dv/tests/cases/gen_cls_frames.py --seed 2027 --out $(BUILD)/cls_frames.hex
+	cmp $(BUILD)/cls_frames.hex dv/tests/cases/cls_frames.hex
+
 long:
 	@mkdir -p $(LOG)
 	@$(MAKE) --no-print-directory -k $(LONG_NAMES:%=$(LOG)/long_%.result) || true
-	@for name in $(LONG_NAMES); do echo "long_$$name: $$(cat $(LOG)/long_$$name.result)"; done
+	@$(MAKE) --no-print-directory -k $(CLS_LONG_NAMES:%=$(LOG)/long_cls_%.result) || true
+	@for name in $(LONG_NAMES) $(CLS_LONG_NAMES:%=cls_%); do echo "long_$$name: $$(cat $(LOG)/long_$$name.result)"; done
 
 $(LOG)/long_%.result:
 	@mkdir -p $(LOG)
 	@if $(call sim_top,$(word 1,$(LONG_$*)),$(word 2,$(LONG_$*)),$(wordlist 3,9,$(LONG_$*))) \
 	    > $(LOG)/long_$*.log 2>&1 && grep -q "PASSED" $(LOG)/long_$*.log; then echo pass; else echo fail; fi > $@
+
+$(LOG)/long_cls_%.result:
+	@mkdir -p $(LOG)
+	@if $(call sim_cls_top,$(word 1,$(CLS_LONG_$*)),$(word 2,$(CLS_LONG_$*)),$(wordlist 3,9,$(CLS_LONG_$*))) \
+	    > $(LOG)/long_cls_$*.log 2>&1 && grep -q "PASSED" $(LOG)/long_cls_$*.log; then echo pass; else echo fail; fi > $@
 
 # ============================================================================
 # Structural check

@@ -1,0 +1,172 @@
+// ============================================================================
+// bqt_cls_tb_traffic.svh
+// Frame making, sending and draining
+// ============================================================================
+
+// ============================================================================
+// Frames
+// ============================================================================
+
+function automatic bqt_cls_frame new_frame(input int index);
+  bqt_cls_frame f = frame_library.make(index);
+  f.id = next_id++;
+  return f;
+endfunction
+
+// A random library frame whose name starts with the prefix
+function automatic bqt_cls_frame frame_like(input string prefix);
+  int found[$];
+  frame_library.find(prefix, found);
+  if (found.size() == 0) $fatal(1, "no frame named %s* in the frame library", prefix);
+  return new_frame(found[$urandom_range(found.size() - 1)]);
+endfunction
+
+// The same, cut or grown to the length
+function automatic bqt_cls_frame sized_frame(input string prefix, input int length);
+  bqt_cls_frame f = frame_like(prefix);
+  f.resize(length);
+  return f;
+endfunction
+
+// Lengths of the rate tests: a fixed size, a spread mix, or maximum frames
+// among 64-byte frames
+localparam int LENGTH_MIX   = 0;
+localparam int LENGTH_JUMBO = -1;
+
+function automatic int pick_length(input int mode);
+  if (mode > 0) return mode;
+  if (mode == LENGTH_JUMBO) return $urandom_range(7) == 0 ? CFG.max_frame_bytes : 64;
+  return mixed_length();
+endfunction
+
+function automatic int mixed_length();
+  case ($urandom_range(9))
+    0, 1, 2: return 64;
+    3:       return 65 + $urandom_range(62);
+    4, 5:    return 128 + $urandom_range(383);
+    6:       return 512 + $urandom_range(1006);
+    7:       return 1518;
+    8:       return 1519 + $urandom_range(7696);
+    default: return 9216;
+  endcase
+endfunction
+
+// Tags of a frame as the key sees them, read here only to choose flow entries
+function automatic void frame_vids(input bqt_cls_frame f, output int outer_vid, output int inner_vid);
+  int n = f.length() < HDR_BYTES ? f.length() : HDR_BYTES;
+  outer_vid = 0;
+  inner_vid = 0;
+  if (n < 16 || !is_tpid(f, 12)) return;
+  outer_vid = {f.data[14][3:0], f.data[15]};
+  if (n < 20 || !is_tpid(f, 16)) return;
+  inner_vid = {f.data[18][3:0], f.data[19]};
+endfunction
+
+function automatic bit is_tpid(input bqt_cls_frame f, input int offset);
+  int value = {f.data[offset], f.data[offset+1]};
+  return value == 'h8100 || value == 'h88A8 || value == 'h9100;
+endfunction
+
+// ============================================================================
+// Sending
+// ============================================================================
+
+task automatic send(input bqt_cls_frame f, input int port);
+  f.port = port;
+  upstream[port].push_back(f);
+endtask
+
+function automatic int upstream_frames();
+  int total = int'(current != null);
+  for (int p = 0; p < PORTS; p++) total += upstream[p].size();
+  return total;
+endfunction
+
+// Keeps a few frames waiting, so that a test's loop stays ahead of the driver
+task automatic wait_upstream_below(input int frames);
+  while (upstream_frames() >= frames) @(posedge clk);
+endtask
+
+task automatic wait_ingress_empty(input longint limit = 2_000_000);
+  longint start = cycle;
+  while (upstream_frames() != 0 && cycle - start < limit) @(posedge clk);
+endtask
+
+// Every frame sent and every kept frame out
+task automatic wait_drain(input longint limit = 2_000_000);
+  longint start = cycle;
+  while ((upstream_frames() != 0 || kept_outstanding() != 0) && cycle - start < limit) begin
+    repeat (16) @(posedge clk);
+  end
+  if (cycle - start >= limit) begin
+    tb_error($sformatf("drain incomplete after %0d cycles: %0d frames waiting, %0d owed", limit,
+                       upstream_frames(), kept_outstanding()));
+  end
+  repeat (100) @(posedge clk);
+endtask
+
+task automatic drain_and_check();
+  wait_drain();
+  check_counters();
+endtask
+
+// Random frames of a library prefix from a range of ports at an offered rate
+// (0 for back to back) for a number of cycles, lengths as pick_length
+task automatic offer_random(input string prefix, input int first_port, input int ports, input int mbps,
+                            input longint cycles, input int length = LENGTH_MIX);
+  longint stop = cycle + cycles;
+  ingress_mbps   = mbps;
+  ingress_budget = 0;
+  while (cycle < stop) begin
+    send(sized_frame(prefix, pick_length(length)),
+         first_port + $urandom_range(ports - 1));
+    wait_upstream_below(4);
+  end
+  wait_ingress_empty();
+  ingress_mbps = 0;
+endtask
+
+// ============================================================================
+// Capacity
+// ============================================================================
+
+// Accepted frames or beats while egress is stopped, once nothing moves
+task automatic stalled_intake(output int frames, output int beats);
+  int frames_before = frames_in;
+  int beats_before  = beats_in;
+  longint quiet     = cycle;
+  int last_beats    = beats_in;
+  while (cycle - quiet < 300) begin
+    @(posedge clk);
+    if (beats_in != last_beats) begin
+      last_beats = beats_in;
+      quiet      = cycle;
+    end
+  end
+  frames = frames_in - frames_before;
+  beats  = beats_in - beats_before;
+endtask
+
+// With egress stopped the design must take exactly its records of one-beat
+// frames and exactly its buffer of beats. A leaked record or beat shows here.
+task automatic check_capacity(input int port);
+  int frames;
+  int beats;
+  wait_drain();
+  tready_hold = 1;
+  for (int n = 0; n < CFG.records + 8; n++) send(sized_frame("ipv4_udp", 64), port);
+  stalled_intake(frames, beats);
+  if (frames != CFG.records) begin
+    tb_error($sformatf("%0d one-beat frames taken with egress stopped, records %0d", frames, CFG.records));
+  end
+  tready_hold = 0;
+  wait_drain();
+  tready_hold = 1;
+  for (int n = 0; n < 3; n++) send(sized_frame("ipv4_udp", CFG.max_frame_bytes), port);
+  stalled_intake(frames, beats);
+  if (beats != CFG.buffer_beats) begin
+    tb_error($sformatf("%0d beats taken with egress stopped, buffer %0d", beats, CFG.buffer_beats));
+  end
+  tready_hold = 0;
+  wait_drain();
+endtask
