@@ -138,6 +138,9 @@ task automatic reg_access_read(input int addr, output int data, input bit compar
   if (compare && known == 1 && data != predicted) begin
     tb_error($sformatf("register %05h reads %08h, model %08h", addr, data, predicted));
   end
+  if (compare && known == 2 && unsigned'(data) < predicted) begin
+    tb_error($sformatf("register %05h reads %08h, below the model's %08h", addr, data, predicted));
+  end
 endtask
 
 task automatic reg_read(input int addr, output int data);
@@ -296,6 +299,7 @@ task automatic apb_reset(input int cycles = 4);
   if (apb_busy) apb_unbounded = 1;
   presetn       = 1'b0;
   scratch_value = 0;
+  bqt_cls_model_write(REG_SCRATCH, 0);
   repeat (cycles) @(posedge pclk);
   @(negedge pclk);
   presetn = 1'b1;

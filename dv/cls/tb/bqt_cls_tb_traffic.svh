@@ -134,6 +134,7 @@ endtask
 task automatic stalled_intake(output int frames, output int beats);
   int frames_before = frames_in;
   int beats_before  = beats_in;
+  int sent_before   = frames_out;
   longint quiet     = cycle;
   int last_beats    = beats_in;
   while (cycle - quiet < 300) begin
@@ -145,6 +146,7 @@ task automatic stalled_intake(output int frames, output int beats);
   end
   frames = frames_in - frames_before;
   beats  = beats_in - beats_before;
+  if (frames_out != sent_before) tb_error("frames left while egress was stopped");
 endtask
 
 // With egress stopped the design must take exactly its records of one-beat
