@@ -102,6 +102,9 @@ CLS_rate_mix_3    := rate 3 +RATE_SIZE=9216 +RATE_CYCLES=20000
 CLS_rate_mix_4    := rate 4 +RATE_SIZE=mixed +RATE_POLICERS=random +RATE_CYCLES=20000
 CLS_mixed_rate_1  := rate 1 +RATE_SIZE=jumbo +RATE_CYCLES=20000
 CLS_latency_1     := latency 1
+CLS_lookup_1      := lookup 1
+CLS_backpressure_1 := backpressure 1
+CLS_resets_1      := resets 1
 
 # Full-length classifier runs outside CI: name, test, seed and plusargs
 CLS_LONG_rate_64         := rate 1 +RATE_SIZE=64 +RATE_CYCLES=200000

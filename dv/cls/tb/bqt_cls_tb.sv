@@ -582,6 +582,9 @@ module bqt_cls_tb;
   `include "bqt_cls_test_express.svh"
   `include "bqt_cls_test_rate.svh"
   `include "bqt_cls_test_latency.svh"
+  `include "bqt_cls_test_lookup.svh"
+  `include "bqt_cls_test_backpressure.svh"
+  `include "bqt_cls_test_resets.svh"
 
   initial begin
     string path;
@@ -613,6 +616,9 @@ module bqt_cls_tb;
       "express": fork test_express(); join
       "rate":    fork test_rate(); join
       "latency": fork test_latency(); join
+      "lookup":  fork test_lookup(); join
+      "backpressure": fork test_backpressure(); join
+      "resets":  fork test_resets(); join
       default:   tb_error($sformatf("unknown test %s", test_name));
     endcase
 

@@ -253,6 +253,19 @@ endtask
 // ============================================================================
 
 realtime core_reset_time;
+longint  release_cycle;
+longint  ready_cycle;
+bit      ready_seen;
+
+// The end of the post-reset sweep shows as the first rise of s_axis_tready
+always @(posedge clk) begin
+  if (!rst_n) begin
+    ready_seen <= 1'b0;
+  end else if (!ready_seen && s_axis_tready === 1'b1) begin
+    ready_seen  <= 1'b1;
+    ready_cycle <= cycle;
+  end
+end
 
 task automatic wait_core_ready(input int polls_max = 6000);
   int status;
@@ -268,9 +281,17 @@ task automatic wait_core_ready(input int polls_max = 6000);
   core_state = CORE_READY;
 endtask
 
-// Frames in the design and the one on the wires are lost with the core
+// Frames in the design and the one on the wires are lost with the core. The
+// frame in progress on s_axis starts again from its SOP.
+int cut_frames;
+
 task automatic flush_frames();
-  current = null;
+  if (current != null) begin
+    current.offer_cycle = -1;
+    upstream[current.port].push_front(current);
+    current = null;
+  end
+  if (out_frame != null) cut_frames++;
   expected.delete();
   latency_qualified.delete();
   out_frame = null;
@@ -288,8 +309,9 @@ task automatic core_reset(input int cycles = 20);
   services_used.delete();
   repeat (cycles) @(posedge clk);
   @(negedge clk);
-  rst_n      = 1'b1;
-  core_state = CORE_UNSURE;
+  rst_n         = 1'b1;
+  core_state    = CORE_UNSURE;
+  release_cycle = cycle;
 endtask
 
 // The first access after an APB reset that cut one off may wait for it to
@@ -324,4 +346,5 @@ task automatic power_on();
   join
   core_state    = CORE_UNSURE;
   last_progress = cycle;
+  release_cycle = cycle;
 endtask
