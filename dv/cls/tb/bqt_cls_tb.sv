@@ -191,6 +191,10 @@ module bqt_cls_tb;
   int                   kept_by_service[int];
   int                   kept_by_color[4];
   int                   express_kept;
+  int                   frame_seq;
+  bit                   frame_logging;
+  bqt_cls_frame         frame_log[$];
+  bqt_cls_branch        branches[$];
   int                   frames_in;
   int                   beats_in;
   longint               wire_bytes_in;
@@ -250,15 +254,13 @@ module bqt_cls_tb;
     return null;
   endfunction
 
-  // Every byte goes to the model with the cycle of the last beat, and a
-  // kept frame waits for the egress monitor
-  task automatic model_accept(input bqt_cls_frame f);
+  // The model's decision on a frame at the cycle of its last beat
+  task automatic model_eval(input bqt_cls_frame f);
     int unsigned qid;
     int unsigned prio;
     int unsigned color;
     foreach (f.data[i]) bqt_cls_model_byte(f.data[i]);
-    f.last_cycle = cycle;
-    f.reason = bqt_cls_model_frame(f.port, 32'(cycle), int'(f.keep_fault != KEEP_NONE),
+    f.reason = bqt_cls_model_frame(f.port, 32'(f.last_cycle), int'(f.keep_fault != KEEP_NONE),
                                    int'(f.mac_error), qid, prio, color);
     f.qid    = int'(qid);
     f.prio   = int'(prio);
@@ -267,12 +269,23 @@ module bqt_cls_tb;
       tb_error($sformatf("model gave reason %0d for frame %0d", f.reason, f.id));
       f.reason = 0;
     end
+  endtask
+
+  // Every accepted frame goes to the model, and a kept frame waits for the
+  // egress monitor
+  task automatic model_accept(input bqt_cls_frame f);
+    bit branched = branches.size() != 0;
+    f.last_cycle = cycle;
+    f.seq        = frame_seq++;
+    if (frame_logging) frame_log.push_back(f);
+    if (branched) branch_feed(f);
+    else model_eval(f);
     reason_count[f.reason]++;
     frames_in++;
     if (measure_on) wire_bytes_in += f.length() + WIRE_GAP;
     latency_qualify(f);
     if (f.reason == CLS_KEPT) begin
-      expected.push_back(f);
+      if (!branched) expected.push_back(f);
       if (!kept_by_service.exists(f.qid / CLASSES)) kept_by_service[f.qid / CLASSES] = 0;
       kept_by_service[f.qid / CLASSES]++;
       kept_by_color[f.color & 3]++;
@@ -307,6 +320,9 @@ module bqt_cls_tb;
           current      = pick_upstream();
           current_beat = 0;
           gap_left     = current != null ? current.gap_before : 0;
+          if (current != null && current.start_cycle - cycle - 1 > gap_left) begin
+            gap_left = int'(current.start_cycle - cycle - 1);
+          end
         end
         if (current != null && gap_left > 0) begin
           gap_left--;
@@ -433,7 +449,11 @@ module bqt_cls_tb;
       if (m_axis_tvalid === 1'b1 && m_axis_tready) begin
         if (out_beat == 0) begin
           out_tuser = m_axis_tuser;
-          if (expected.size() == 0) begin
+          if (expected.size() == 0 && branches.size() != 0) begin
+            out_frame = branch_sop(m_axis_tuser);
+            check_sop(out_frame, m_axis_tuser);
+            egress_sop(out_frame);
+          end else if (expected.size() == 0) begin
             tb_error($sformatf("frame out with tuser %h when no frame is expected", m_axis_tuser));
             out_frame = null;
           end else begin
@@ -457,7 +477,9 @@ module bqt_cls_tb;
 
   // Frames still owed by the design
   function automatic int kept_outstanding();
-    return expected.size() + int'(out_frame != null);
+    int fewest = 0;
+    foreach (branches[i]) if (i == 0 || branches[i].owed.size() < fewest) fewest = branches[i].owed.size();
+    return expected.size() + int'(out_frame != null) + fewest;
   endfunction
 
   // ==========================================================================
@@ -569,6 +591,7 @@ module bqt_cls_tb;
   // ==========================================================================
 
   `include "bqt_cls_tb_regs.svh"
+  `include "bqt_cls_tb_branch.svh"
   `include "bqt_cls_tb_traffic.svh"
 
   // ==========================================================================
@@ -585,6 +608,8 @@ module bqt_cls_tb;
   `include "bqt_cls_test_lookup.svh"
   `include "bqt_cls_test_backpressure.svh"
   `include "bqt_cls_test_resets.svh"
+  `include "bqt_cls_test_sweep_race.svh"
+  `include "bqt_cls_test_table_writes.svh"
 
   initial begin
     string path;
@@ -619,6 +644,8 @@ module bqt_cls_tb;
       "lookup":  fork test_lookup(); join
       "backpressure": fork test_backpressure(); join
       "resets":  fork test_resets(); join
+      "sweep_race": fork test_sweep_race(); join
+      "table_writes": fork test_table_writes(); join
       default:   tb_error($sformatf("unknown test %s", test_name));
     endcase
 

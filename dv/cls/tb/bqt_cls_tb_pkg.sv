@@ -156,8 +156,8 @@ package bqt_cls_tb_pkg;
   endfunction
 
   function automatic int unsigned service_word(bit enable, int trust, int cos_map, bit color_aware,
-                                               bit red_drop, int default_class, int express_port,
-                                               int ptp_mask);
+                                               bit red_drop, int default_class, int express_port = 0,
+                                               int ptp_mask = 0);
     return int'(enable) | ((trust & 3) << 1) | ((cos_map & 'hF) << 3) | (int'(color_aware) << 7) |
            (int'(red_drop) << 8) | ((default_class & 7) << 9) | ((express_port & 'hF) << 12) |
            ((ptp_mask & 'hFFFF) << 16);
@@ -194,12 +194,14 @@ package bqt_cls_tb_pkg;
     bit           mac_error;
     int           keep_fault;
     int           gap_before;
+    longint       start_cycle;
     int           id;
 
     // Set by the driver and the scoreboard
     bit [79:0]    timestamp;
     longint       offer_cycle = -1;
     longint       last_cycle;
+    int           seq;
     int           reason;
     int           qid;
     int           prio;
@@ -259,6 +261,25 @@ package bqt_cls_tb_pkg;
       for (int i = old; i < length; i++) data[i] = byte'($urandom);
     endfunction
 
+    // The same frame with its results, for one branch of the model
+    function bqt_cls_frame result_copy();
+      bqt_cls_frame f = copy();
+      f.id          = id;
+      f.timestamp   = timestamp;
+      f.offer_cycle = offer_cycle;
+      f.last_cycle  = last_cycle;
+      f.seq         = seq;
+      f.reason      = reason;
+      f.qid         = qid;
+      f.prio        = prio;
+      f.color       = color;
+      return f;
+    endfunction
+
+    function string result_text();
+      return $sformatf("%0d:%0d/%0d/%0d/%0d;", id, reason, qid, prio, color);
+    endfunction
+
     function bqt_cls_frame copy();
       bqt_cls_frame f = new();
       f.name       = name;
@@ -266,9 +287,18 @@ package bqt_cls_tb_pkg;
       f.port       = port;
       f.mac_error  = mac_error;
       f.keep_fault = keep_fault;
-      f.gap_before = gap_before;
+      f.gap_before  = gap_before;
+      f.start_cycle = start_cycle;
       return f;
     endfunction
+  endclass
+
+  // One outcome of a write that frames may or may not have seen: the model
+  // state after it and the kept frames it still owes
+  class bqt_cls_branch;
+    int           handle;
+    bqt_cls_frame owed[$];
+    string        results;
   endclass
 
   class bqt_cls_frame_library;

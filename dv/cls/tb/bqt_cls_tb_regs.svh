@@ -91,8 +91,17 @@ task automatic reg_write(input int addr, input int data);
     tb_error($sformatf("APB write %05h = %08h: pslverr %0d, expected %0d", addr, data, error, want));
   end
   if (error) return;
-  if (addr == REG_SCRATCH) scratch_value = data;
-  else bqt_cls_model_write(addr, data);
+  if (addr == REG_SCRATCH) begin
+    scratch_value = data;
+  end else if (branches.size() != 0) begin
+    foreach (branches[i]) begin
+      bqt_cls_model_restore(branches[i].handle);
+      bqt_cls_model_write(addr, data);
+      branches[i].handle = bqt_cls_model_save();
+    end
+  end else begin
+    bqt_cls_model_write(addr, data);
+  end
 endtask
 
 // A read is predicted by the model once it has completed. Reads without
@@ -126,6 +135,8 @@ task automatic reg_access_read(input int addr, output int data, input bit compar
     else if (data != 0) tb_error($sformatf("APB read %05h with pslverr returned %08h", addr, data));
     return;
   end
+  // While a raced write has open branches the model has no one state
+  if (branches.size() != 0) compare = 0;
   known = bqt_cls_model_read(addr, predicted);
   if (known == 0) begin
     if (!error) tb_error($sformatf("APB read of unmapped %05h completed without pslverr", addr));

@@ -103,6 +103,7 @@ task automatic wait_drain(input longint limit = 2_000_000);
                        upstream_frames(), kept_outstanding()));
   end
   repeat (100) @(posedge clk);
+  branch_settle();
 endtask
 
 task automatic drain_and_check();
