@@ -107,6 +107,7 @@ CLS_backpressure_1 := backpressure 1
 CLS_resets_1      := resets 1
 CLS_sweep_race_1  := sweep_race 1
 CLS_table_writes_1 := table_writes 1
+CLS_policer_bounds_1 := policer_bounds 1
 
 # Full-length classifier runs outside CI: name, test, seed and plusargs
 CLS_LONG_rate_64         := rate 1 +RATE_SIZE=64 +RATE_CYCLES=200000
@@ -119,6 +120,7 @@ CLS_LONG_rate_mixed_random := rate 2 +RATE_SIZE=mixed +RATE_POLICERS=random +RAT
 CLS_LONG_mixed_rate      := rate 1 +RATE_SIZE=jumbo +RATE_CYCLES=200000
 CLS_LONG_sweep_race      := sweep_race 2 +SWEEP_CYCLES=300000
 CLS_LONG_table_writes    := table_writes 2 +TABLE_WRITES=400
+CLS_LONG_policer_bounds  := policer_bounds 1 +BOUND_CYCLES=2000000 +BOUND_RATE_WINDOW=360000
 
 # Tests that fail today and are listed in the known issues
 KNOWN_FAIL        := top_shaping_1

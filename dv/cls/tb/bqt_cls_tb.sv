@@ -195,6 +195,8 @@ module bqt_cls_tb;
   bit                   frame_logging;
   bqt_cls_frame         frame_log[$];
   bqt_cls_branch        branches[$];
+  bit                   egress_logging;
+  bqt_cls_frame         egress_log[$];
   int                   frames_in;
   int                   beats_in;
   longint               wire_bytes_in;
@@ -525,8 +527,17 @@ module bqt_cls_tb;
     if (ahead_done) latency_qualified[f.id] = 1;
   endfunction
 
+  // The log keeps what the design sent, for checks that stand apart from
+  // the model
   task automatic egress_sop(input bqt_cls_frame f);
     int latency = int'(sop_cycle - f.last_cycle);
+    if (egress_logging) begin
+      bqt_pkg::bqt_tuser_in_t seen = m_axis_tuser;
+      bqt_cls_frame           sent = f.result_copy();
+      sent.qid   = int'(seen.qid);
+      sent.color = int'(seen.color);
+      egress_log.push_back(sent);
+    end
     if (!measure_on) return;
     if (latency > latency_any_max) latency_any_max = latency;
     if (latency_qualified.exists(f.id)) begin
@@ -610,6 +621,7 @@ module bqt_cls_tb;
   `include "bqt_cls_test_resets.svh"
   `include "bqt_cls_test_sweep_race.svh"
   `include "bqt_cls_test_table_writes.svh"
+  `include "bqt_cls_test_policer_bounds.svh"
 
   initial begin
     string path;
@@ -646,6 +658,7 @@ module bqt_cls_tb;
       "resets":  fork test_resets(); join
       "sweep_race": fork test_sweep_race(); join
       "table_writes": fork test_table_writes(); join
+      "policer_bounds": fork test_policer_bounds(); join
       default:   tb_error($sformatf("unknown test %s", test_name));
     endcase
 
