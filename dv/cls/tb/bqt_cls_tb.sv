@@ -310,6 +310,9 @@ module bqt_cls_tb;
     end else begin
       if (s_axis_tvalid && s_axis_tready) begin
         beats_in++;
+        if (current_beat == 0 && measure_on && cycle - current.offer_cycle > offer_wait_max) begin
+          offer_wait_max = cycle - current.offer_cycle;
+        end
         if (s_axis_tlast) begin
           model_accept(current);
           current = null;
@@ -489,6 +492,8 @@ module bqt_cls_tb;
   // ==========================================================================
 
   longint holdback_cycles;
+  bit     holdback_trace;
+  longint offer_wait_max;
   longint measured_cycles;
   longint last_tready_low = -1;
   int     latency_max;
@@ -503,6 +508,7 @@ module bqt_cls_tb;
     measure_on         = 1;
     wire_bytes_in      = 0;
     holdback_cycles    = 0;
+    offer_wait_max     = 0;
     measured_cycles    = 0;
     latency_max        = 0;
     latency_frames     = 0;
@@ -516,7 +522,14 @@ module bqt_cls_tb;
     if (!m_axis_tready) last_tready_low <= cycle;
     if (measure_on && rst_n && core_state == CORE_READY) begin
       measured_cycles++;
-      if (s_axis_tvalid && !s_axis_tready && m_axis_tready) holdback_cycles++;
+      if (s_axis_tvalid && !s_axis_tready && m_axis_tready) begin
+        holdback_cycles++;
+        if (holdback_trace) begin
+          $display("[%0d] s_axis_tready low: beat %0d of frame %0d (%0d bytes), tlast %b, last accept at %0d",
+                   cycle, current_beat, current != null ? current.id : -1,
+                   current != null ? current.length() : 0, s_axis_tlast, last_accept_cycle);
+        end
+      end
     end
   end
 
@@ -559,8 +572,8 @@ module bqt_cls_tb;
 
   task automatic report_measures();
     if (measured_cycles == 0) return;
-    $display("[%0d] measured %0d cycles: s_axis_tready held back %0d cycles with m_axis_tready high",
-             cycle, measured_cycles, holdback_cycles);
+    $display("[%0d] measured %0d cycles: s_axis_tready held back %0d cycles with m_axis_tready high, a first beat waited at most %0d cycles",
+             cycle, measured_cycles, holdback_cycles, offer_wait_max);
     $display("[%0d] last beat to SOP: worst %0d cycles over %0d frames with the path clear, worst %0d over all",
              cycle, latency_max, latency_frames, latency_any_max);
     $display("[%0d] first offer to SOP with egress ready: worst %0d cycles (frame of %0d beats) over %0d frames",
@@ -632,7 +645,8 @@ module bqt_cls_tb;
     if (!$value$plusargs("FRAMES=%s", path)) path = "dv/tests/cases/cls_frames.hex";
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
-    apb_trace = $test$plusargs("APB_TRACE");
+    apb_trace      = $test$plusargs("APB_TRACE");
+    holdback_trace = $test$plusargs("HOLDBACK_TRACE");
 
     frame_library = new();
     count   = frame_library.load(path);
