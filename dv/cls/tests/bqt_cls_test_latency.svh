@@ -29,6 +29,23 @@ task automatic test_latency();
   end
   wait_drain();
 
+  // Worst-case delay: a full buffer ahead of a frame offered just after
+  // egress is released
+  for (int round = 0; round < 4; round++) begin
+    int frames_taken;
+    int beats_taken;
+    tready_hold = 1;
+    send(sized_frame("ipv4_dscp", CFG.max_frame_bytes), 0);
+    send(sized_frame("ipv4_dscp", round % 2 ? 4096 : CFG.max_frame_bytes), 1);
+    stalled_intake(frames_taken, beats_taken);
+    tready_hold = 0;
+    send(sized_frame("ipv4_dscp", round < 2 ? CFG.max_frame_bytes : 64), 2);
+    wait_drain();
+  end
+
+  if (offer_delay_max > WORST_DELAY) begin
+    tb_error($sformatf("first offer to SOP took %0d cycles, worst case %0d", offer_delay_max, WORST_DELAY));
+  end
   if (latency_frames < frames / 2) begin
     tb_error($sformatf("only %0d of %0d frames had the path clear", latency_frames, frames));
   end
