@@ -195,6 +195,7 @@ package bqt_cls_tb_pkg;
     int           keep_fault;
     int           gap_before;
     longint       start_cycle;
+    int           pfc_prio = -1;
     int           id;
 
     // Set by the driver and the scoreboard
@@ -289,6 +290,7 @@ package bqt_cls_tb_pkg;
       f.keep_fault = keep_fault;
       f.gap_before  = gap_before;
       f.start_cycle = start_cycle;
+      f.pfc_prio    = pfc_prio;
       return f;
     endfunction
   endclass
