@@ -16,6 +16,11 @@ sim_cls_top = $(SIM) -F rtl/bqt_cls_top.f -F dv/macros/macros.f -F dv/cls/tb/bqt
               $(MODEL_CLS_C) --top bqt_cls_tb --seed $(2) \
               --two-state=random:$(2) --two-state-module bqt_cls_top +TEST=$(1) $(3)
 
+# Classifier driving the traffic manager: the same arguments
+sim_cls_tm = $(SIM) -F rtl/bqt_top.f -F rtl/bqt_cls_top.f -F dv/macros/macros.f -F dv/cls/tb/bqt_cls_tm_tb.f \
+             $(MODEL_CLS_C) --top bqt_cls_tm_tb --seed $(2) --two-state=random:$(2) \
+             --two-state-module bqt_cls_top --two-state-module bqt_top +TEST=$(1) $(3)
+
 # Unit test: $(1) file list, $(2) top module, $(3) seed, $(4) parameters
 sim_unit = $(SIM) -f $(1) --top $(2) --seed $(3) $(4)
 
