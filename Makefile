@@ -108,6 +108,7 @@ CLS_resets_1      := resets 1
 CLS_sweep_race_1  := sweep_race 1
 CLS_table_writes_1 := table_writes 1
 CLS_policer_bounds_1 := policer_bounds 1
+CLS_combined_1    := combined 1
 
 # Full-length classifier runs outside CI: name, test, seed and plusargs
 CLS_LONG_rate_64         := rate 1 +RATE_SIZE=64 +RATE_CYCLES=200000
@@ -190,10 +191,11 @@ $(LOG)/top_%.result:
 	@if $(call sim_top,$(word 1,$(TOP_$*)),$(word 2,$(TOP_$*)),$(wordlist 3,9,$(TOP_$*))) \
 	    > $(LOG)/top_$*.log 2>&1 && grep -q "PASSED" $(LOG)/top_$*.log; then echo pass; else echo fail; fi > $@
 
-# The classifier's tests share the runner, and a shorter stem picks this rule
+# The classifier's tests share the runner, and a shorter stem picks this
+# rule. The combined test runs the classifier into the traffic manager.
 $(LOG)/top_cls_%.result:
 	@mkdir -p $(LOG)
-	@if $(call sim_cls_top,$(word 1,$(CLS_$*)),$(word 2,$(CLS_$*)),$(wordlist 3,9,$(CLS_$*))) \
+	@if $(call $(if $(filter combined,$(word 1,$(CLS_$*))),sim_cls_tm,sim_cls_top),$(word 1,$(CLS_$*)),$(word 2,$(CLS_$*)),$(wordlist 3,9,$(CLS_$*))) \
 	    > $(LOG)/top_cls_$*.log 2>&1 && grep -q "PASSED" $(LOG)/top_cls_$*.log; then echo pass; else echo fail; fi > $@
 
 # The committed frame libraries must be what their generators write

@@ -63,6 +63,20 @@ task automatic finish_test();
   $finish;
 endtask
 
+// Measurements, kept by the sections below
+longint holdback_cycles;
+bit     holdback_trace;
+longint offer_wait_max;
+longint measured_cycles;
+longint last_tready_low = -1;
+int     latency_max;
+int     latency_frames;
+int     latency_any_max;
+int     offer_delay_max;
+int     offer_delay_beats;
+int     offer_delay_frames;
+int     latency_qualified[int];
+
 // ============================================================================
 // Ingress driver
 // ============================================================================
@@ -78,6 +92,8 @@ bit           ingress_hold;
 bit           port_hold[PORTS];
 bit   [7:0]   upstream_pause[PORTS];
 bit           tuser_noise = 1'b1;
+bit           egress_trace;
+longint       merge_wait_max;
 int           ingress_mbps;
 longint       ingress_budget;
 longint       last_accept_cycle = -1000;
@@ -91,7 +107,7 @@ function automatic bqt_cls_frame pick_upstream();
     int port = (last_port + i) % PORTS;
     bqt_cls_frame f;
     if (upstream[port].size() == 0 || port_hold[port]) continue;
-    foreach (upstream[port][k]) begin
+    for (int k = 0; k < upstream[port].size(); k++) begin
       int prio = upstream[port][k].pfc_prio;
       if (prio >= 0 && upstream_pause[port][prio]) continue;
       f = upstream[port][k];
@@ -191,6 +207,10 @@ always @(posedge clk) begin
         if (current_beat == 0 && current.offer_cycle < 0) begin
           current.timestamp   = ptp_now(current.id);
           current.offer_cycle = cycle + 1;
+          if (current.handed_cycle >= 0 && last_tready_low < current.handed_cycle &&
+              current.offer_cycle - current.handed_cycle > merge_wait_max) begin
+            merge_wait_max = current.offer_cycle - current.handed_cycle;
+          end
         end
         tuser.error     = last ? current.mac_error : tuser_noise && $urandom_range(1);
         tuser.timestamp = current.timestamp;
@@ -298,6 +318,11 @@ always @(posedge clk) begin
           out_frame = null;
         end else begin
           out_frame = expected.pop_front();
+          if (egress_trace) begin
+            $display("[%0d] SOP of frame %0d from port %0d, %0d bytes, qid %0d prio %0d color %0d", cycle,
+                     out_frame.id, out_frame.port, out_frame.length(), out_frame.qid, out_frame.prio,
+                     out_frame.color);
+          end
           check_sop(out_frame, m_axis_tuser);
           egress_sop(out_frame);
         end
@@ -325,19 +350,6 @@ endfunction
 // ============================================================================
 // Measurements
 // ============================================================================
-
-longint holdback_cycles;
-bit     holdback_trace;
-longint offer_wait_max;
-longint measured_cycles;
-longint last_tready_low = -1;
-int     latency_max;
-int     latency_frames;
-int     latency_any_max;
-int     offer_delay_max;
-int     offer_delay_beats;
-int     offer_delay_frames;
-int     latency_qualified[int];
 
 task automatic measure_start();
   measure_on         = 1;

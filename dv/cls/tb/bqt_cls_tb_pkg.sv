@@ -141,7 +141,14 @@ package bqt_cls_tb_pkg;
   // Field encodings
   // ==========================================================================
 
-  localparam int CORE_MHZ = 360;
+  localparam int CORE_MHZ    = 360;
+  localparam int CORE_PERIOD = 2778;
+
+  // Wire bytes of a frame beyond its length, and the rate units of the
+  // stream pacing: a rate in Mb/s is added each cycle, and a byte costs
+  // BYTE_UNITS
+  localparam int WIRE_GAP   = 20;
+  localparam int BYTE_UNITS = 8 * CORE_MHZ;
 
   // Bytes per core cycle in units of 2^-26, rounded to nearest
   function automatic longint unsigned rate_of_mbps(real mbps);
@@ -200,6 +207,7 @@ package bqt_cls_tb_pkg;
 
     // Set by the driver and the scoreboard
     bit [79:0]    timestamp;
+    longint       handed_cycle = -1;
     longint       offer_cycle = -1;
     longint       last_cycle;
     int           seq;

@@ -1,0 +1,5 @@
++incdir+.
++incdir+../tests
+../../tb/bqt_tb_axis_check.sv
+bqt_cls_tb_pkg.sv
+bqt_cls_tm_tb.sv
