@@ -107,6 +107,7 @@ CLS_backpressure_1 := backpressure 1
 CLS_resets_1      := resets 1
 CLS_sweep_race_1  := sweep_race 1
 CLS_table_writes_1 := table_writes 1
+CLS_table_writes_2 := table_writes 2
 CLS_policer_bounds_1 := policer_bounds 1
 CLS_combined_1    := combined 1
 
