@@ -295,8 +295,10 @@ is in error. These four conditions drop the frame without policing (section
 Accepted beats are written into a frame buffer of buffer_beats beats, and
 each frame holds a record from its SOP. Egress frees each beat of a kept frame
 as it reads it, every beat of a dropped frame at once, and the frame's record
-with its last beat. Only the record
-is taken at SOP, and no buffer space is reserved. A frame that has started
+with its last beat. Egress reads at most three beats ahead of ``m_axis``, so
+while ``m_axis_tready`` is low the beats and records of the frames in those
+three beats are already free. Only the record is taken at SOP, and no buffer
+space is reserved. A frame that has started
 always completes, because the frames ahead of it are whole and will be
 decided and leave, and the buffer holds a frame of maximum length.
 
@@ -316,7 +318,11 @@ while ``rst_n`` is asserted and during the post-reset sweep (section 6).
 
 With ``m_axis_tready`` high, ``s_axis_tready`` does not hold back a 100 Gb/s
 stream of any frame size (148.8 M frames/s of 64 bytes, and 65, 1,518, 9,216
-bytes and mixtures, with 9,216-byte frames among 64-byte ones).
+bytes and mixtures, with 9,216-byte frames among 64-byte ones). The only beat
+that waits is a frame of one beat offered right after a last beat, and it waits
+exactly one cycle. Frames of 64 bytes or more end at most once every 2.42
+cycles at 100 Gb/s on average, so the pacing delays such a frame without
+lowering the rate, and no beat waits more than one cycle.
 
 3.4 Policing time
 -----------------

@@ -7,7 +7,7 @@ localparam int COMBINED_PRIO  = 3;
 localparam int COMBINED_DSCP  = 26;
 localparam int COMBINED_XOFF  = 64;
 localparam int COMBINED_XON   = 32;
-localparam int CLS_WORST_DELAY = 352;
+localparam int CLS_WORST_DELAY = 305;
 
 // The ingress ports share one stream, so a frame that its link has let go
 // can still wait for the frames of the other ports. With Bequia-TM ready,

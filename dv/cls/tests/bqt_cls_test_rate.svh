@@ -3,7 +3,7 @@
 // 100 Gb/s streams of fixed, mixed and jumbo-among-small sizes
 // ============================================================================
 
-localparam int WORST_DELAY = 352;
+localparam int WORST_DELAY = 305;
 
 // Every port on one service and one class, or services, classes and
 // profiles drawn at random

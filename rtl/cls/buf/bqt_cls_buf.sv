@@ -184,7 +184,10 @@ module bqt_cls_buf
       last_bytes_q <= discard ? LAST_BYTES_W'(KEEP_W) : beat_bytes;
       time_stamp_q <= now;
       mac_error_q <= user.error;
-      too_long_q   <= discard ||
+      // Length above the limit, split by beat count to keep the adder off
+      // the path. A null last beat after a whole maximum frame adds no byte.
+      too_long_q <= prior_q > COUNT_W'(MAX_BEATS) ||
+          (prior_q == COUNT_W'(MAX_BEATS) && (beat_bytes != '0 || TAIL_BYTES < KEEP_W)) ||
           (prior_q == COUNT_W'(MAX_BEATS - 1) && beat_bytes > LAST_BYTES_W'(TAIL_BYTES));
       keep_flag_q <= frame_keep_error;
       runt_q <= first && beat_bytes < LAST_BYTES_W'(RUNT_BYTES);
