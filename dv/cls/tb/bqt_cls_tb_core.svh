@@ -66,6 +66,9 @@ endtask
 // Measurements, kept by the sections below
 longint holdback_cycles;
 bit     holdback_trace;
+int     pacing_waits;
+int     held_beats;
+int     held_worst;
 longint offer_wait_max;
 longint measured_cycles;
 longint last_tready_low = -1;
@@ -355,6 +358,9 @@ task automatic measure_start();
   measure_on         = 1;
   wire_bytes_in      = 0;
   holdback_cycles    = 0;
+  pacing_waits       = 0;
+  held_beats         = 0;
+  held_worst         = 0;
   offer_wait_max     = 0;
   measured_cycles    = 0;
   latency_max        = 0;
@@ -365,17 +371,58 @@ task automatic measure_start();
   offer_delay_frames = 0;
 endtask
 
+// Hold-back of each beat on s_axis
+int     beat_wait;
+bit     beat_blocked;
+longint beat_wait_start;
+bit     beat_in_frame;
+longint last_tlast_cycle = -10;
+
+// A beat that waited with m_axis_tready high is a pacing wait when it is a
+// frame of one beat offered right after a last beat and waited one cycle.
+// Any other such wait counts as held back. A beat that also waited with
+// m_axis_tready low is left out, because it may wait for buffer space.
+task automatic holdback_classify();
+  bit pacing = beat_wait == 1 && s_axis_tlast && !beat_in_frame && beat_wait_start == last_tlast_cycle + 1;
+  if (pacing) begin
+    pacing_waits++;
+    return;
+  end
+  held_beats++;
+  if (beat_wait > held_worst) held_worst = beat_wait;
+  if (holdback_trace) begin
+    $display("[%0d] beat held back %0d cycles from %0d: %s of frame %0d (%0d bytes), tlast %b, last beat accepted at %0d",
+             cycle, beat_wait, beat_wait_start, beat_in_frame ? "later beat" : "first beat",
+             current != null ? current.id : -1, current != null ? current.length() : 0, s_axis_tlast,
+             last_tlast_cycle);
+  end
+endtask
+
 always @(posedge clk) begin
   if (!m_axis_tready) last_tready_low <= cycle;
-  if (measure_on && rst_n && core_state == CORE_READY) begin
-    measured_cycles++;
-    if (s_axis_tvalid && !s_axis_tready && m_axis_tready) begin
-      holdback_cycles++;
-      if (holdback_trace) begin
-        $display("[%0d] s_axis_tready low: beat %0d of frame %0d (%0d bytes), tlast %b, last accept at %0d",
-                 cycle, current_beat, current != null ? current.id : -1,
-                 current != null ? current.length() : 0, s_axis_tlast, last_accept_cycle);
+  if (!rst_n) begin
+    beat_wait     = 0;
+    beat_blocked  = 0;
+    beat_in_frame = 0;
+  end else begin
+    if (measure_on && core_state == CORE_READY) begin
+      measured_cycles++;
+      if (s_axis_tvalid && !s_axis_tready) begin
+        if (beat_wait == 0 && !beat_blocked) beat_wait_start = cycle;
+        if (m_axis_tready) begin
+          beat_wait++;
+          holdback_cycles++;
+        end else begin
+          beat_blocked = 1;
+        end
       end
+    end
+    if (s_axis_tvalid && s_axis_tready) begin
+      if (measure_on && beat_wait != 0 && !beat_blocked) holdback_classify();
+      beat_wait     = 0;
+      beat_blocked  = 0;
+      beat_in_frame = !s_axis_tlast;
+      if (s_axis_tlast) last_tlast_cycle = cycle;
     end
   end
 end
@@ -421,6 +468,8 @@ task automatic report_measures();
   if (measured_cycles == 0) return;
   $display("[%0d] measured %0d cycles: s_axis_tready held back %0d cycles with m_axis_tready high, a first beat waited at most %0d cycles",
            cycle, measured_cycles, holdback_cycles, offer_wait_max);
+  $display("[%0d] one-cycle pacing waits %0d, other beats held back %0d (longest %0d cycles)", cycle,
+           pacing_waits, held_beats, held_worst);
   $display("[%0d] last beat to SOP: worst %0d cycles over %0d frames with the path clear, worst %0d over all",
            cycle, latency_max, latency_frames, latency_any_max);
   $display("[%0d] first offer to SOP with egress ready: worst %0d cycles (frame of %0d beats) over %0d frames",

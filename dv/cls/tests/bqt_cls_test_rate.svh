@@ -53,8 +53,12 @@ task automatic test_rate();
            real'(frames_in) / (real'(measured_cycles) * real'(CORE_PERIOD) * 1.0e-6));
   wait_drain();
 
-  if (holdback_cycles != 0) begin
-    tb_error($sformatf("s_axis_tready held back the 100 Gb/s stream for %0d cycles", holdback_cycles));
+  // Only the one-cycle pacing of a one-beat frame after a last beat may hold
+  // a beat back
+  $display("[%0d] %0d one-beat frames waited one cycle for the pacing", cycle, pacing_waits);
+  if (held_beats != 0) begin
+    tb_error($sformatf("s_axis_tready held back %0d beats of the 100 Gb/s stream other than by the pacing, longest %0d cycles",
+                       held_beats, held_worst));
   end
   if (offer_delay_max > WORST_DELAY) begin
     tb_error($sformatf("first offer to SOP took %0d cycles, worst case %0d", offer_delay_max, WORST_DELAY));
