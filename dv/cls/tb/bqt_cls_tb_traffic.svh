@@ -150,25 +150,80 @@ task automatic stalled_intake(output int frames, output int beats);
   if (frames_out != sent_before) tb_error("frames left while egress was stopped");
 endtask
 
-// With egress stopped the design must take exactly its records of one-beat
-// frames and exactly its buffer of beats. A leaked record or beat shows here.
+// Egress reads up to three beats ahead of m_axis and frees what it reads,
+// and it frees a dropped frame whole as it passes it
+localparam int READ_AHEAD = 3;
+
+// With egress stopped and frames of one beat on one port, the records of
+// the frames up to the one of the third kept beat are free, and those of
+// dropped frames right behind it may be. Frames are taken in the order sent.
+function automatic void one_beat_bounds(input bqt_cls_frame sent[$], input int taken, output int least,
+                                        output int most);
+  int kept = 0;
+  least = sent.size();
+  most  = sent.size();
+  for (int n = 0; n < taken; n++) begin
+    if (sent[n].reason != CLS_KEPT) continue;
+    kept++;
+    if (kept == READ_AHEAD) least = CFG.records + n + 1;
+    if (kept == READ_AHEAD + 1) most = CFG.records + n;
+  end
+  if (least > sent.size()) least = sent.size();
+endfunction
+
+// With egress stopped, the buffer, the three beats read ahead of the first
+// kept frame and the dropped frames ahead of it
+function automatic int stalled_beats(input bqt_cls_frame sent[$]);
+  int total = 0;
+  int ahead = 0;
+  bit found = 0;
+  foreach (sent[n]) begin
+    total += sent[n].beats();
+    if (found) continue;
+    if (sent[n].reason == CLS_KEPT) found = 1;
+    else ahead += sent[n].beats();
+  end
+  if (!found || CFG.buffer_beats + READ_AHEAD + ahead > total) return total;
+  return CFG.buffer_beats + READ_AHEAD + ahead;
+endfunction
+
+// With egress stopped the design must take its records of one-beat frames
+// and its buffer of beats, each with what egress has read ahead. A leaked
+// record or beat shows here.
 task automatic check_capacity(input int port);
-  int frames;
-  int beats;
+  bqt_cls_frame sent[$];
+  int           frames;
+  int           beats;
+  int           least;
+  int           most;
   wait_drain();
   tready_hold = 1;
-  for (int n = 0; n < CFG.records + 8; n++) send(sized_frame("ipv4_udp", 64), port);
+  for (int n = 0; n < CFG.records + 16; n++) begin
+    sent.push_back(sized_frame("ipv4_udp", 64));
+    send(sent[n], port);
+  end
   stalled_intake(frames, beats);
-  if (frames != CFG.records) begin
-    tb_error($sformatf("%0d one-beat frames taken with egress stopped, records %0d", frames, CFG.records));
+  one_beat_bounds(sent, frames, least, most);
+  $display("[%0d] %0d one-beat frames taken with egress stopped, %0d to %0d expected", cycle, frames, least, most);
+  if (frames < least || frames > most) begin
+    tb_error($sformatf("%0d one-beat frames taken with egress stopped, expected %0d to %0d (records %0d)", frames,
+                       least, most, CFG.records));
   end
   tready_hold = 0;
   wait_drain();
+
+  sent.delete();
   tready_hold = 1;
-  for (int n = 0; n < 3; n++) send(sized_frame("ipv4_udp", CFG.max_frame_bytes), port);
+  for (int n = 0; n < 3; n++) begin
+    sent.push_back(sized_frame("ipv4_udp", CFG.max_frame_bytes));
+    send(sent[n], port);
+  end
   stalled_intake(frames, beats);
-  if (beats != CFG.buffer_beats) begin
-    tb_error($sformatf("%0d beats taken with egress stopped, buffer %0d", beats, CFG.buffer_beats));
+  least = stalled_beats(sent);
+  $display("[%0d] %0d beats taken with egress stopped, %0d expected", cycle, beats, least);
+  if (beats != least) begin
+    tb_error($sformatf("%0d beats taken with egress stopped, expected %0d (buffer %0d)", beats, least,
+                       CFG.buffer_beats));
   end
   tready_hold = 0;
   wait_drain();
