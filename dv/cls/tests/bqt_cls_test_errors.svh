@@ -72,4 +72,30 @@ task automatic test_errors();
   send(faulty_frame(100, 1), 0);
   send(faulty_frame(100, 0), 0);
   drain_and_check();
+
+  // A maximum frame of whole beats followed by a beat with tkeep all zero
+  // has the maximum length and breaks the tkeep rule, so it is a KEEP drop
+  null_last_frame(0);
+endtask
+
+task automatic null_last_frame(input int port);
+  bqt_cls_frame f = faulty_frame(CFG.max_frame_bytes, 1 + KEEP_EMPTY_LAST);
+  int           earlier[PORT_WORDS];
+  int           later[PORT_WORDS];
+  int           keep_drops;
+  int           long_drops;
+  wait_drain();
+  for (int k = 0; k < PORT_WORDS; k++) reg_peek(reg_port_count(port, k), earlier[k]);
+  send(f, port);
+  send(faulty_frame(64, 0), port);
+  drain_and_check();
+  for (int k = 0; k < PORT_WORDS; k++) reg_peek(reg_port_count(port, k), later[k]);
+  keep_drops = later[1+CLS_DROP_KEEP] - earlier[1+CLS_DROP_KEEP];
+  long_drops = later[1+CLS_DROP_LONG] - earlier[1+CLS_DROP_LONG];
+  if (f.beats() != CFG.max_frame_bytes / 64 + 1 || f.reason != CLS_DROP_KEEP) begin
+    tb_error($sformatf("null last beat frame of %0d beats: model reason %0d", f.beats(), f.reason));
+  end
+  if (keep_drops != 1 || long_drops != 0) begin
+    tb_error($sformatf("null last beat frame counted KEEP %0d and LONG %0d times", keep_drops, long_drops));
+  end
 endtask
