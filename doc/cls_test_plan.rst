@@ -1,0 +1,519 @@
+======================
+Classifier Test Plan
+======================
+
+1. Environment
+==============
+
+1.1 Testbench
+-------------
+
+Every top-level test runs the full-size classifier in one self-checking
+testbench. Frames of the frame library (section 5), cut or grown to the length
+that a test asks for, wait in one queue per ingress port. The ingress driver
+takes the ports in turn and offers one whole frame at a time on ``s_axis``,
+back to back or paced to a rate with a 20-byte wire gap per frame, with the
+gaps and idle cycles that a test sets. Beats after a SOP carry a random
+timestamp and port in ``tuser``, and beats before the last a random error bit,
+which the classifier must ignore. The simulator starts the design's registers
+from random values drawn from the test's seed.
+
+1.2 Reference model
+-------------------
+
+A C reference model, written from the Classifier Interface Specification and
+reached over DPI, is given the bytes of each accepted frame in the cycle of its
+last beat, with that cycle as the policing time. It returns the frame's drop
+reason, queue ID, priority and color. It also takes every completed register
+write that got no ``pslverr`` and predicts every register read.
+
+The model has no sweep. A sweep fill of an unchanged profile changes no color
+(section 4.6 of the specification), so the model's colors are exact, but a read
+of LEVEL_C or LEVEL_P is only required to be at least the model's value.
+
+1.3 Scoreboard
+--------------
+
+Kept frames are expected on ``m_axis`` in arrival order, and dropped frames
+must not appear. At each SOP the timestamp, port, queue ID, priority and color
+in ``m_axis_tuser`` are compared with the model, and an express frame must
+carry a queue ID of 8,192 + p with p below 16 and color green. On every beat
+the bytes whose ``tkeep`` bit is set, ``tkeep`` itself and ``tlast`` are
+compared with the frame, and ``tuser`` must hold its SOP value. At the end of
+every test each counter of every port, and each counter of every service that
+the test configured, is read and compared exactly with the model.
+
+1.4 Raced writes
+----------------
+
+A write that frames in flight may or may not see is checked against branches of
+the model. The model is saved and egress is held, and the write's access
+starts a window later (16 cycles for the lookup tables, 40 for policers and
+profiles). When the access completes, the frames accepted since the save are
+replayed once for each place of the write among them. Each distinct outcome
+becomes a branch, each frame that leaves keeps only the branches that predicted
+it, and a branch that still owes frames when the design is at rest is an
+error.
+
+Branches are told apart by the frames' results. This is exact for the lookup
+tables. For policer and profile writes it holds only where the write shows in
+the colors, and the tests choose their writes to make it so.
+
+1.5 Protocol checks and APB
+---------------------------
+
+A stream checker on ``s_axis`` and on ``m_axis`` requires valid, ready, the
+control signals and the data to be known while valid, and every output to hold
+until its beat is accepted. Assertions require ``m_axis_tvalid`` and
+``s_axis_tready`` to be low while ``rst_n`` is asserted, and ``pready``,
+``pslverr`` and ``prdata`` to be known when an access completes.
+
+The APB master runs ``pclk`` at 100 MHz and fails any access that takes longer
+than 8 ``pclk`` plus 96 ``clk`` cycles (section 5.1 of the specification),
+except the first after an APB reset that cut one off. It expects ``pslverr``
+from the address map and from what it knows of the core's reset state, and
+checks ID, STATUS and SCRATCH on every read.
+
+1.6 Watchdog and verdict
+------------------------
+
+A watchdog fails a test after 50,000 cycles with no transfer on either stream
+while frames are pending, and after 4,000,000 cycles in all. A test prints its
+``PASSED`` line only when it counted no error, and the make rule also requires
+a clean exit.
+
+1.7 Measurements
+----------------
+
+While a test measures, the testbench keeps the figures given in the following
+table and prints them at the end of the run. A test fails on a figure only
+where section 2 says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Figure
+     - Definition
+   * - Hold-back
+     - Each beat on ``s_axis`` that waited with ``m_axis_tready`` high. A
+       one-cycle wait of a one-beat frame offered in the cycle after a last
+       beat is a pacing wait, and any other wait is a held-back beat. A beat
+       that also waited while ``m_axis_tready`` was low is left out
+   * - Latency
+     - Cycles from a frame's last beat to its SOP on ``m_axis``, for frames
+       whose path was clear. The path is clear when no kept frame is owed,
+       the frame before was kept or ended at least 32 cycles earlier, and
+       ``m_axis_tready`` stays high from the last beat to the SOP
+   * - Offer delay
+     - Cycles from a frame's first offer on ``s_axis`` to its SOP on
+       ``m_axis``, for frames with ``m_axis_tready`` high over that time.
+       Section 4.10 of the specification bounds it by D = 305 cycles
+   * - Offered rate
+     - Wire bytes (frame length plus 20) of the accepted frames over the
+       measured cycles
+
+1.8 Capacity check
+------------------
+
+With egress stopped, the capacity check offers 144 one-beat frames on one port
+and waits until nothing has moved for 300 cycles. The frames taken must number
+at least the 128 records plus the frames up to the third kept one, whose
+records egress has freed by reading ahead, and at most that plus the dropped
+frames right behind them. It then
+offers three maximum frames, and the beats taken must equal the 256 beats of
+the buffer plus the three read ahead and the beats of any dropped frame ahead
+of the first kept one. A record or beat that earlier traffic leaked shows as a
+shortfall.
+
+1.9 Joined testbench
+--------------------
+
+``top_cls_combined_1`` runs in a second testbench that joins the classifier to
+full-size Bequia-TM as section 8 of the specification describes, with one core
+reset and the APB bus switched between the two slaves. It has the same driver,
+scoreboard and checks on the classifier. Each upstream link sends at its own
+rate and holds the frames of a priority whose ``pfc_xoff`` bit it saw one
+response time earlier, and Bequia-TM's egress ports return credits at their
+rates. Bequia-TM is checked through its registers, its credit limits and the
+frame ID that each frame carries in bytes 60 to 63, not through its own
+reference model.
+
+1.10 Make targets
+-----------------
+
+The make targets that run the classifier's checks are given in the following
+table. Each top-level test in the Makefile names a testbench test, a seed and
+its arguments.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Make target
+     - Content
+   * - ``test``
+     - ``unit_cls_*`` and ``top_cls_*`` beside the tests of Bequia-TM
+   * - ``long``
+     - ``long_cls_*``, full-length runs outside CI
+   * - ``model-cls-test``
+     - Self-test of the reference model (section 4)
+   * - ``frames-check-cls``
+     - The committed frame library must equal its generator's output
+   * - ``lint-cls``, ``elab-cls``
+     - Lint and the structural check of the classifier top, run by ``lint``
+       and ``elab``
+
+2. Tests
+========
+
+The top-level tests are given in the following table. Every test also runs the
+scoreboard, the counter comparison and the checks of section 1, which the
+table does not repeat. Sections are those of the Classifier Interface
+Specification and findings those of the Bequia-TM Classifier Design Review.
+Runs marked test are in ``make test`` and runs marked long in ``make long``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 33 30 13 7
+
+   * - Test
+     - Stimulus
+     - Further checks
+     - Covers
+     - Run
+   * - ``top_cls_smoke_1``
+     - Frames of 14 to 9,216 bytes on ports 0 to 3 into one service of class
+       3 with a 10 Gb/s service policer, and one PTP frame whose type the
+       service does not send express
+     - ID, SCRATCH and STATUS. An unmapped and a misaligned read and a write
+       to ID get ``pslverr``. SERVICE and PORT_CTRL read back
+     - 3.2, 3.11, 5.1, 5.2
+     - test
+   * - ``top_cls_parse_1``
+     - Every library frame on all 16 ports with random gaps. Ports 0 to 11
+       take default services with each trust mode, four CoS maps (two that
+       tell every field value apart, two random) and different PTP masks.
+       Ports 8 to 11 take the priority from DSCP, ports 12 to 14 key in
+       modes 1, 2 and 3 with a flow entry for each tag pair of the library,
+       and port 15 drops misses
+     - Reasons KEPT, RUNT, MISS and RED reached, a frame kept through a flow
+       entry and a frame sent express
+     - 3.5 to 3.11, 4.8, C4
+     - test
+   * - ``top_cls_police_1``
+     - Eight services trusting default, PCP, DSCP and MPLS TC, with color_aware
+       and red_drop in turn, on policers of eight profiles with rates from 64
+       kb/s to 100 Gb/s, bursts from 64 bytes to 1 MB, adjust of +20, -4 and
+       -128, all fields zero in profile 6, and rates written into profile 0.
+       Line rate for 20,000 cycles, bursts of 24 mixed frames per port after
+       20,000 idle cycles, MPLS frames back to back, then 5 Gb/s
+     - Every color kept and a RED drop. LEVEL_C and LEVEL_P of each policer
+       at least the model's
+     - 3.9, 4.1 to 4.5, 4.8, 5.4, 5.5
+     - test
+   * - ``top_cls_errors_1``
+     - 19 lengths from 1 to 20,000 bytes, each clean, with the error bit,
+       with a byte cleared in the first beat's ``tkeep``, with a null last
+       beat and with a gap in the last ``tkeep``. Sent on ports that keep,
+       that drop misses, that meet a disabled service and that meet a
+       red_drop service whose all-zero profile makes every frame red, in two
+       shuffled rounds with gaps, 10% idle cycles and ``m_axis_tready`` low
+       in 30% of cycles
+     - Every reason 0 to 7 reached. The capacity check. Counters cleared by a
+       write count again. A maximum frame followed by a null last beat is
+       counted once as KEEP and never as LONG
+     - 3.2, 3.3, 4.8, 4.9, 5.6
+     - test
+   * - ``top_cls_express_1``
+     - 600 frames mixing PTP over Ethernet, UDP/IPv4, UDP/IPv6 and QinQ, PTP
+       on the other UDP port, and 64- to 9,216-byte frames. A red_drop
+       service sends types 0 to 3 express, a second service sends every type
+       express and is reached through flow entries of a port that drops
+       misses, and a third is disabled. ``m_axis_tready`` is low in 25% of
+       cycles in the second half
+     - At least 30 express frames. MISS, SERVICE and RED drops reached
+     - 3.5, 3.7, 3.8, 3.10, 3.11, 4.8, 4.9
+     - test
+   * - ``top_cls_rate_64_1``, ``top_cls_rate_mix_1``, ``top_cls_rate_mix_3``
+     - 100 Gb/s from all 16 ports into one class policer and one service
+       policer for 20,000 cycles, of 64, 65 and 9,216 bytes (seeds 1, 1 and
+       3)
+     - No held-back beat. Offer delay at most 305 cycles. At least 99 Gb/s
+       offered
+     - 3.3, 4.6, 4.10, C2
+     - test
+   * - ``top_cls_rate_64_2``, ``top_cls_rate_mix_2``, ``top_cls_rate_mix_4``
+     - The same with a service per port, random classes, initial colors and
+       eight random profiles, of 64 bytes, 1,518 bytes and a mixture from 64
+       to 9,216 bytes (seeds 2, 2 and 4)
+     - As above
+     - 3.3, 4.6, 4.10, C2
+     - test
+   * - ``top_cls_mixed_rate_1``
+     - The same with one policer pair, of 9,216-byte frames among 64-byte
+       frames (one in eight)
+     - As above
+     - 3.3, 4.10, C2, C3
+     - test
+   * - ``top_cls_latency_1``
+     - 400 lone frames, nine in ten of 64 to 264 bytes, far enough apart for
+       the frame ahead to have left and at random slot phases, every eighth
+       followed by six frames back to back. Then four rounds in which two
+       large frames fill the buffer while egress is stopped and a further
+       frame is offered as egress is released
+     - Latency at most 32 cycles over at least 200 frames with the path
+       clear. Offer delay at most 305 cycles
+     - 4.9, 4.10, C2
+     - test
+   * - ``top_cls_lookup_1``
+     - Key modes 0 to 3 on ports 0 to 3. A set filled with four keys of one
+       port and a fifth key of that set, one key in ways 0 (invalid), 1 and
+       3, frames with two, one and no tags, misses on a port that drops
+       them and into a disabled service, in 20 rounds
+     - Frames kept on the service of every flow entry that can hit and on
+       the default services of ports 1 to 3. MISS and SERVICE drops reached.
+       The entries of the full set read back
+     - 3.6, 3.7, 3.8, 5.3
+     - test
+   * - ``top_cls_backpressure_1``
+     - Mixed frames at 100 Gb/s and back to back with 20% idle cycles, under
+       ``m_axis_tready`` low in 50%, 90% and 10% of cycles at random and in
+       patterns of 1 high and 1 low, 3 and 7, 40 and 200, for 8,000 cycles
+       each. Then 60 mixed frames against 3,000 cycles of stopped egress
+     - None
+     - 3.3, 4.9
+     - test
+   * - ``top_cls_resets_1``
+     - Two rounds under traffic. A core reset of 40 cycles while a frame is
+       part way out on ``m_axis`` and a core read is in flight, with APB
+       accesses during the reset. An APB reset while a core write to an
+       unused service is in flight
+     - The sweep ends within 2 x policers + 256 cycles of each release. The
+       read in flight and core accesses in reset or in the sweep get
+       ``pslverr``. SCRATCH keeps its value through the core reset and reads
+       zero after the APB reset, and the first access after it completes.
+       The cut-off write lands whole or not at all. At least one frame is
+       cut on ``m_axis``, and its remaining beats would fail the scoreboard.
+       The capacity check at the end
+     - 2, 5.1, 6, C5
+     - test
+   * - ``top_cls_sweep_race_1``
+     - For 64 services, three 64-byte frames on policers of 64 kb/s with
+       bursts of 64 and 128 bytes, the last placed -8 to 55 cycles before
+       the expected sweep slot of its class policer, then of its service
+       policer. Then 40,000 cycles of frames on one class and one service
+       policer with gaps of 0 to 120 cycles
+     - At least 32 distinct offsets reached. Yellow and red frames in the
+       second part
+     - 3.4, 4.5, 4.6, C1
+     - test
+   * - ``top_cls_table_writes_1``, ``top_cls_table_writes_2``
+     - 40 rounds of raced writes under 30 Gb/s of traffic on seven ports (seeds
+       1 and 2). A flow entry given another service or moved to the next way
+       (new place first, old one cleared), SERVICE class or enable, PORT_CTRL
+       default service, COS entries of DSCP, PORT_DSCP words, class and service
+       policers switched between an all-red and an open profile, and an
+       all-zero profile opened and closed under its service policer
+     - Every frame matches a branch of the model. At least one frame inside a
+       write's window
+     - 3.7, 4.7, 5.1, 7
+     - test
+   * - ``top_cls_policer_bounds_1``
+     - Six flows on their own ports at 1 to 40 Gb/s, frames of 64 up to
+       1,518 bytes, on five profiles from 100 Mb/s to 20 Gb/s with adjust
+       0, +20 and -4, three flows above their PIR with one level open, for
+       150,000 cycles
+     - From the colors sent on ``m_axis``, apart from the model: at each
+       open level, green bytes within CBS + CIR x T and green and yellow
+       bytes within PBS + PIR x T over every window of T = 36,000 cycles
+       (100 us). Green at CIR and green and yellow at PIR within 1% over
+       consecutive 100 us windows for the class policer of flow 0 and the
+       service policer of flow 4
+     - 4.1 to 4.4
+     - test
+   * - ``top_cls_combined_1``
+     - Joined testbench (section 1.9). Lossless incast from ports 0 to 3 at
+       20 Gb/s each, three frames in four lossless, with DSCP-based PFC and
+       trust DSCP on ports 0 and 1 and PCP-based PFC and trust MPLS TC on
+       ports 2 and 3. 9,216-byte lossy frames from ports 8 to 11 at 4.5
+       Gb/s. Bequia-TM ports of 10 and 25 Gb/s, headroom reserves sized for
+       a response of 360 cycles plus 1,200 for the testbench's merge plus
+       the classifier's 305. Both core resets asserted together after
+       15,000 cycles, then 30,000 cycles more
+     - No lossless drop, headroom within its reserve and XOFF on each
+       lossless port. Every frame into Bequia-TM leaves or is dropped, and
+       none leaves that it was not given. No frame waits in the merge more
+       than 1,200 cycles
+     - 3.10, 6, 8, C2, C4, C5
+     - test
+   * - ``long_cls_rate_64``, ``long_cls_rate_65``, ``long_cls_rate_9216``,
+       ``long_cls_rate_mixed``, ``long_cls_mixed_rate``
+     - As the rate tests with one policer pair, over 200,000 cycles, of 64,
+       65, 9,216 bytes, the mixture and 9,216 among 64 bytes
+     - As the rate tests
+     - 3.3, 4.10, C3
+     - long
+   * - ``long_cls_rate_64_random``, ``long_cls_rate_1518``,
+       ``long_cls_rate_mixed_random``
+     - As the rate tests with random policers, over 200,000 cycles, of 64,
+       1,518 bytes and the mixture
+     - As the rate tests
+     - 3.3, 4.10
+     - long
+   * - ``long_cls_sweep_race``
+     - As ``top_cls_sweep_race_1`` with seed 2 and 300,000 cycles in the
+       second part
+     - As that test
+     - 4.6, C1
+     - long
+   * - ``long_cls_table_writes``
+     - As ``top_cls_table_writes_2`` with 400 rounds of writes
+     - As that test
+     - 7
+     - long
+   * - ``long_cls_policer_bounds``
+     - As ``top_cls_policer_bounds_1`` over 2,000,000 cycles
+     - As that test, with rate windows of 360,000 cycles (1 ms) and the class
+       policer of flow 1 added to the rate check
+     - 4.1 to 4.4
+     - long
+
+3. Unit testbenches
+===================
+
+The parser and the policer each have a testbench of their own, checked against
+the model's parsing and policing steps. Their runs are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``unit_cls_parse``
+     - The parser at the reduced size, 50,000 random headers: 0 to 3 tags with
+       TPIDs near the three accepted, IPv4 with unusual versions, IHL, MF and
+       fragment offsets, IPv6 next headers, UDP ports near 319 and 320, and
+       lengths that cut each field. Junk on idle cycles and a reset after 3,000
+       headers
+     - Flags and fields against the model. Output after exactly the parser's
+       latency. The frame record passed through unchanged. Every flag set,
+       and cut off by the length, at least once
+   * - ``unit_cls_parse_frames``
+     - As above with 2,000 random headers, then every library frame whole and
+       cut at every length up to 130 bytes
+     - As above
+   * - ``unit_cls_police``, ``unit_cls_police_2``
+     - The policer at the reduced size (seeds 1 and 3): reset values, decode
+       holes, staging and masks of its registers, buckets that meet a
+       frame's length exactly, frames on one policer pair at every distance
+       from 2 to 81 cycles, bursts at one frame a slot until the records
+       fill, 300 raced policer writes, level reads after sparse frames,
+       20,000 random frames with reads racing them, a reset with frames
+       waiting, frames 300,000 to 600,000 cycles apart across the wrap of
+       the count, and fills across the wrap
+     - Decisions, port and service statistics against the model. A decision
+       within 28 cycles of its last beat plus 3 per frame ahead. No two
+       decisions in consecutive cycles, at most 15 in any 32 cycles, and 15
+       in 32 cycles through which 8 frames or more waited. LEVEL_C and
+       LEVEL_P between what the frames left and that level filled up to the
+       read. Each raced write matched at a
+       place in its window. Every access within 96 cycles, and the sweep
+       within 2 x policers + 256 cycles
+   * - ``unit_cls_police_full``
+     - As above at full size (seed 2), with 10,000 random frames
+     - As above
+
+4. Model self-test
+==================
+
+``make model-cls-test`` builds the reference model with its self-test under
+strict C99 warnings and runs it. Its expected values are computed apart from
+the model's own code: the flow hash against a serial CRC-10 on a million keys,
+a lookup hit in that set and missed one set away, colors and buckets of single
+levels worked by hand from RFC 2698, fractional tokens and residues in plain
+integer arithmetic, two levels and the initial color, fills that compose across
+a red frame, PTP express over UDP/IPv4 with options, UDP/IPv6 and Ethernet with
+each frame cut just short of its fields, IPv6 DSCP with DSCP-based PFC, drop
+reasons, counters and the capture of byte counters past 2^32, drop precedence
+of the policing step, and the parser and policing steps against the whole frame
+path. The self-test is part of neither ``make test`` nor CI.
+
+5. Frame library
+================
+
+The classifier's tests take their frames from the frame library, a file of
+306 frames in ``dv/tests/cases`` written with Scapy by its generator there
+with seed 2027. Each line gives a frame's name, its length and its beats in
+hex. ``make frames-check-cls`` fails when the committed file differs from the
+generator's output. The library holds the following frames:
+
+- IPv4, IPv6 and ARP frames with no tag, one tag and two tags of each TPID,
+  and every DSCP once over IPv4 or IPv6
+- every PCP and DEI under one tag, and a frame with three tags
+- IPv4 with options, fragments, UDP that is not PTP and TCP on port 319, and
+  IPv6 with a hop-by-hop header
+- MPLS with one and two labels and every TC
+- PTP of every message type over Ethernet, UDP/IPv4 and UDP/IPv6, on the other
+  UDP port and behind two tags
+- malformed IP headers, copies of full frames cut inside each header, runts of
+  1 to 13 bytes, and lengths at the beat edges from 14 to 9,216 bytes
+
+6. Concurrent operations
+========================
+
+The concurrent cases of section 7 of the specification are provoked as given in
+the following table. Cases that no test provokes are also listed in the
+Classifier Known Issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Test and check
+   * - Write of PORT_CTRL, PORT_DSCP, COS, SERVICE or FLOW_KEY and a frame
+       that uses the entry
+     - ``top_cls_table_writes_1`` and ``top_cls_table_writes_2``, every frame
+       in the write's window against both outcomes
+   * - FLOW_KEY write and a lookup of the same set
+     - ``top_cls_table_writes_1`` and ``top_cls_table_writes_2``, entries
+       rewritten and moved between ways of their set under traffic
+   * - PROF_PBS write and a frame on a policer that uses the profile
+     - ``top_cls_table_writes_1`` and ``top_cls_table_writes_2``, a profile
+       opened and closed under its service policer
+   * - PROF_PBS write that changes a rate or a burst, and the policers that
+       use the profile
+     - Provoked by the same profile writes, but checked only at the end of
+       the range that the model gives (fill at the new values from the
+       policer's previous frame). The other tests and the unit testbenches
+       write every affected policer again after a profile write
+   * - SPOLICER or CPOLICER write and a frame on that policer
+     - ``top_cls_table_writes_1`` and ``top_cls_table_writes_2`` (switched
+       between an all-red and an open profile), ``unit_cls_police`` (every
+       place in the window, with the levels read afterwards)
+   * - Sweep fill and a frame or write on the same policer
+     - Frame: ``top_cls_sweep_race_1``, and the fills of ``unit_cls_police``
+       across the wrap and after long idle times. Write: not provoked
+   * - Two frames on one policer in consecutive slots
+     - ``unit_cls_police`` (distances from one slot up),
+       ``top_cls_sweep_race_1``, ``top_cls_rate_64_1``
+   * - Counter clear and an increment of the same counter
+     - Not provoked. Counters are cleared only at rest
+   * - Counter read and an increment of the same counter
+     - Not provoked. Counters are read only at rest
+   * - APB access to a table or counter and traffic on the same memory
+     - Tables: ``top_cls_table_writes_1``, ``top_cls_resets_1`` and the
+       reads racing traffic in ``unit_cls_police``, each access within its
+       bound. Counters: not provoked
+   * - Staging write and traffic
+     - ``top_cls_table_writes_1`` and ``top_cls_table_writes_2`` stage
+       FLOW_SERVICE and the profile words under traffic, and the model
+       applies them only at the commit
+   * - Egress freeing a frame and a beat written in the same cycle
+     - Every test with traffic. No cover point counts the same cycle, and a
+       lost free would show in the capacity checks of ``top_cls_errors_1``
+       and ``top_cls_resets_1``
