@@ -1,0 +1,195 @@
+=========================
+Classifier Known Issues
+=========================
+
+1. Open issues
+==============
+
+The classifier carries the open issues below, each with a line and a reason.
+No classifier test is listed as a known failure.
+
+1.1 Release and sign-off
+------------------------
+
+The state of the classifier's release and sign-off steps is given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Issue
+     - Reason and status
+   * - Not released
+     - ID reads revision 0.1, and section 5.2 of the Classifier Interface
+       Specification states that the block has not been released.
+   * - Coverage, cover points, mutants and layout not run
+     - Line and branch coverage, cover points, planted faults and layout have
+       not been run on the classifier.
+   * - No proofs
+     - No formal proof covers any part of the classifier.
+
+1.2 Design
+----------
+
+The design issues are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Issue
+     - Reason and status
+   * - Small buffer has four beats of margin
+     - With ``m_axis_tready`` high the reduced configuration's buffer holds up
+       to 60 of its 64 beats, so a policer that falls about four cycles
+       behind can fill it and hold back ``s_axis``. No top-level test runs
+       the reduced configuration (section 1.3).
+   * - Header cleared by ``tkeep``, not by length
+     - The buffer clears the header bytes beyond a frame's end by its
+       ``tkeep`` rather than by the length L. The two differ only for a frame
+       that breaks the ``tkeep`` rule, which is dropped. The decision of such
+       a frame can carry a ``last_bytes`` of zero, which egress never uses.
+   * - Flow table sizes
+     - The number of flow table sets must be a power of two up to 1,024,
+       which elaboration checks.
+   * - Unknown values reaching operators
+     - The structural check (``make elab-cls``) warns 17 times that an
+       unknown value written in the RTL may reach an operator, where
+       simulation reads 0 and a netlist may take any value: 13 lines of the
+       parser, 2 of the frame buffer and 2 of the register-file macro model.
+       They have not been analysed.
+   * - Nets over the design-rule limits
+     - Full-size synthesis (``make synth-cls``) lists 939 nets over the slew
+       limit and 35 over the capacitance limit. Of the slew nets, 419 are in
+       the register unit, 335 in the policer and 180 in the lookup. In the
+       policer they are the unbuffered reset, wide select nets and nets into
+       macros. They are left to layout.
+   * - Policer macros
+     - The policer takes 151 of the classifier's 226 register-file macros in
+       ``make synth-cls``, most of them for the class policer state, as the
+       RAM wrapper chose them.
+   * - Synthesis slack moves from run to run
+     - The layout estimate of ``make synth-cls`` met the clock with 304 ps to
+       spare, on a path inside the class policer. An earlier run of the same
+       target met it with 80 ps, on the path from the register unit's update
+       stage through its byte adder to its fetch register, because synthesis
+       trades spare time for area.
+   * - Policer levels read late
+     - A read of SPOLICER or CPOLICER captures LEVEL_C and LEVEL_P as the
+       policer's state stood up to about 10 cycles earlier, so it can miss
+       the charge of a frame decided in that time. A sweep fill can also
+       raise a level above what the frames left. The tests therefore check
+       levels as a range.
+   * - Profile-0 policers keep their stamp moving
+     - Frames and sweep fills on a policer with profile 0 still update its
+       stamp. No output shows it, because a write of the policer stamps it
+       again when its profile changes.
+   * - Statistics events out of range
+     - A statistics event whose port is beyond the configured ports, or
+       whose service is beyond the configured services, is not counted, and
+       no assertion reports it.
+   * - Register answers with an error
+     - The register unit returns zero for a lookup or police answer that
+       carries an error, whatever data came with it.
+   * - Register crossing bound
+     - The register crossing requires the lookup and police units to answer
+       within 64 cycles. The policer unit testbench allows 96 cycles per
+       access, so it would not catch an answer between 65 and 96 cycles
+       (its longest in ``unit_cls_police`` is 6).
+   * - One hold register for byte counters
+     - One hold register serves the high word of every byte counter, as
+       section 5.6 of the specification allows. A high word read after the
+       low word of another counter returns that counter's high word.
+
+1.3 Verification
+----------------
+
+The verification issues are given in the following table. The Classifier
+Test Plan gives the tests named here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Issue
+     - Reason and status
+   * - Profile rewrites under traffic checked at one end
+     - After a rate or burst change the first frame's color depends on when
+       the sweep last filled its policer. The model fills from the policer's
+       previous frame, one end of the range of section 7 of the
+       specification. Only ``top_cls_table_writes_1`` and
+       ``top_cls_table_writes_2`` rewrite a profile under its policer,
+       between all fields zero and 100 Gb/s with 1 MB bursts, where the first
+       frame after an opening is green unless the policer was filled a few
+       cycles before it. Every other profile write is followed by a write of
+       each policer that uses it. Profile write races are thus not checked
+       decision by decision.
+   * - Model branches for policer and profile writes
+     - The branches of a raced write are told apart by the frames' results.
+       This is exact for the lookup tables. For policer and profile writes it
+       relies on writes whose effect shows in the colors, which the tests
+       choose.
+   * - Sweep race placed blind
+     - ``top_cls_sweep_race_1`` assumes that the sweep starts at policer 0 in
+       the first sweep slot after ``s_axis_tready`` first rises, which the
+       testbench cannot observe. A sweep that started elsewhere would pass
+       without the races the test aims at.
+   * - Sweep fill and a policer write not provoked
+     - No test aims a SPOLICER or CPOLICER write at the sweep slot of its
+       policer.
+   * - Level reads bounded below only at the top level
+     - The model has no sweep, so the top-level tests require a LEVEL_C or
+       LEVEL_P read to be at least the model's value, with no upper bound.
+       The policer unit testbench checks both ends.
+   * - Latency bound checked on clear paths only
+     - The 32-cycle bound from a last beat to its SOP is checked only on
+       frames whose path was clear, 341 of the 606 frames sent in
+       ``top_cls_latency_1``.
+   * - Combined test headroom and checks
+     - ``top_cls_combined_1`` sizes Bequia-TM's headroom for 1,200 cycles of
+       the testbench's own 16-port merge on top of the classifier's
+       worst-case delay. The headroom peaked at 119 of 452 cells. Bequia-TM
+       is checked through counters and frame IDs, not through its reference
+       model.
+   * - One-cycle pacing not reached at 64 bytes
+     - The 64-byte rate tests pace frames at 100 Gb/s and never offer a
+       one-beat frame right after a last beat. The one-cycle pacing is
+       exercised in ``top_cls_errors_1``, ``top_cls_latency_1``,
+       ``top_cls_backpressure_1``, ``top_cls_smoke_1`` and
+       ``top_cls_rate_mix_4``.
+   * - Hold-back after backpressure not bounded by a test
+     - In ``top_cls_backpressure_1`` beats waited up to 3 cycles with
+       ``m_axis_tready`` high after it had been low, within the 3 cycles of
+       section 4.10 of the specification, but no test fails on that bound. A
+       beat that waited while ``m_axis_tready`` was low is left out of the
+       hold-back figures.
+   * - Read-ahead checked as exactly three beats
+     - The specification lets egress read at most three beats ahead, and the
+       capacity check requires exactly three.
+   * - Egress gaps not checked
+     - No test checks directly that a frame's first beat follows the
+       previous last beat with no idle cycle, or that skipping a dropped
+       frame costs at most one cycle (section 4.9 of the specification).
+   * - Counters checked at rest only
+     - Counters are read and cleared only when traffic has drained, so a
+       clear or a read that meets an increment is not provoked. No test
+       brings a byte counter's high word above zero or a counter to its
+       wrap, so the capture of a non-zero high word is checked only in the
+       model's self-test.
+   * - Reduced configuration at the top level
+     - Every top-level test runs the full size. The reduced configuration
+       runs only in ``unit_cls_parse``, ``unit_cls_parse_frames``,
+       ``unit_cls_police`` and ``unit_cls_police_2``.
+   * - APB corners
+     - The testbench runs ``pclk`` at 100 MHz only, far from the two-thirds
+       limit of the register bridge, and writes always drive ``pstrb`` all
+       ones. After a core reset no access is placed in the first cycle after
+       the release, and the end of the sweep is taken from the first rise of
+       ``s_axis_tready`` with no check against STATUS.ready.
+   * - Policer unit register spacing
+     - The policer unit testbench leaves one idle cycle between register
+       accesses, so back-to-back requests are not driven there.
+   * - Model self-test outside CI
+     - ``make model-cls-test`` passes (431,175 checks) but is part of neither
+       ``make test`` nor CI.
