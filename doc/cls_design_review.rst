@@ -9,8 +9,8 @@ The classifier's plan was reviewed before design work by a reviewer who had no
 part in it and was given the requirements, the plan and the ingress and
 lossless sections of Bequia-TM's specification. The cases found are listed in
 the following table, each with its fix and the test that covers it. Test names
-are those of the classifier's test list. These tests are written with the
-classifier's testbench and none of them has run yet.
+are those of the classifier's test list, and each of them passes in ``make
+test``.
 
 .. list-table::
    :header-rows: 1
