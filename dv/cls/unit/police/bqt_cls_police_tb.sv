@@ -86,7 +86,8 @@ module bqt_cls_police_tb #(
   localparam int unsigned WAIT_COST = 3;
   localparam int unsigned DECIDE_BUDGET = 14;
 
-  localparam int unsigned CSR_BOUND = 96;
+  // The register crossing waits 64 cycles for an answer
+  localparam int unsigned CSR_BOUND = 64;
   localparam int unsigned INIT_BOUND = 2 * POLICERS + 256;
   localparam int unsigned SWEEP_PERIOD = 32;
   localparam int unsigned BUSY_PENDING = 8;
