@@ -94,7 +94,7 @@ LONG_line_rate_mix16_alternate := line_rate 1 +LR_SIZES=alternate +LR_MIXES=mix1
 LONG_line_rate_large_mixed := line_rate 1 +LR_SIZES=mixed +LR_MIXES=quad
 
 # Classifier top-level tests: name, test, seed and plusargs
-CLS_smoke_1       := smoke 1
+CLS_smoke_1       := smoke 1 +APB_RANDOM_STRB
 CLS_parse_1       := parse 1
 CLS_police_1      := police 1 +POLICE_CYCLES=20000
 CLS_errors_1      := errors 1
@@ -107,9 +107,9 @@ CLS_rate_mix_3    := rate 3 +RATE_SIZE=9216 +RATE_CYCLES=20000
 CLS_rate_mix_4    := rate 4 +RATE_SIZE=mixed +RATE_POLICERS=random +RATE_CYCLES=20000
 CLS_mixed_rate_1  := rate 1 +RATE_SIZE=jumbo +RATE_CYCLES=20000
 CLS_latency_1     := latency 1
-CLS_lookup_1      := lookup 1
+CLS_lookup_1      := lookup 1 +APB_RANDOM_STRB
 CLS_backpressure_1 := backpressure 1
-CLS_resets_1      := resets 1
+CLS_resets_1      := resets 1 +APB_RANDOM_STRB
 CLS_sweep_race_1  := sweep_race 1
 CLS_table_writes_1 := table_writes 1
 CLS_table_writes_2 := table_writes 2

@@ -101,6 +101,9 @@ int           ingress_mbps;
 longint       ingress_budget;
 longint       last_accept_cycle = -1000;
 bit           last_kept;
+int           drops_since_kept;
+bit           drops_unknown;
+int           drops_ahead[int];
 
 // A port sends its frames in order, except that a frame whose PFC priority
 // is paused lets the frames of other priorities behind it go first
@@ -155,6 +158,7 @@ task automatic model_accept(input bqt_cls_frame f);
   else model_eval(f);
   reason_count[f.reason]++;
   frames_in++;
+  count_drops_ahead(f, branched);
   if (measure_on) wire_bytes_in += f.length() + WIRE_GAP;
   latency_qualify(f);
   if (f.reason == CLS_KEPT) begin
@@ -167,6 +171,20 @@ task automatic model_accept(input bqt_cls_frame f);
   last_kept         = f.reason == CLS_KEPT;
   last_accept_cycle = cycle;
 endtask
+
+// Dropped frames between a kept frame and the kept frame before it. Frames
+// seen through model branches leave the count unknown.
+function automatic void count_drops_ahead(input bqt_cls_frame f, input bit branched);
+  if (branched) begin
+    drops_unknown = 1;
+  end else if (f.reason != CLS_KEPT) begin
+    drops_since_kept++;
+  end else begin
+    if (!drops_unknown) drops_ahead[f.id] = drops_since_kept;
+    drops_since_kept = 0;
+    drops_unknown    = 0;
+  end
+endfunction
 
 always @(posedge clk) begin
   if (ingress_mbps != 0) begin
@@ -299,12 +317,53 @@ task automatic check_beat(input bqt_cls_frame f, input int beat);
   end
 endtask
 
+// Egress gaps. When the next kept frame's last beat was accepted more than
+// DECISION_PRESENT cycles before the last beat of the frame before it left,
+// its decision is taken as present. With m_axis_tready high its first beat
+// must then follow with no idle cycle, plus at most one for each dropped
+// frame between the two.
+localparam int DECISION_PRESENT = 32;
+
+bit     gap_check;
+int     gap_checks;
+int     gap_worst;
+longint gap_end = -1;
+longint gap_due;
+int     gap_id;
+
+function automatic void gap_arm();
+  bqt_cls_frame next;
+  gap_end = -1;
+  if (!gap_check || expected.size() == 0 || branches.size() != 0) return;
+  next = expected[0];
+  if (!drops_ahead.exists(next.id) || cycle - next.last_cycle <= DECISION_PRESENT) return;
+  gap_end = cycle;
+  gap_due = cycle + 1 + drops_ahead[next.id];
+  gap_id  = next.id;
+endfunction
+
+task automatic gap_watch();
+  if (m_axis_tready !== 1'b1) begin
+    gap_end = -1;
+  end else if (m_axis_tvalid === 1'b1) begin
+    gap_checks++;
+    if (int'(cycle - gap_end - 1) > gap_worst) gap_worst = int'(cycle - gap_end - 1);
+    gap_end = -1;
+  end else if (cycle >= gap_due) begin
+    tb_error($sformatf("frame %0d not presented by cycle %0d, %0d cycles after the last beat before it with its decision present",
+                       gap_id, gap_due, gap_due - gap_end));
+    gap_end = -1;
+  end
+endtask
+
 always @(posedge clk) begin
   if (!rst_n) begin
     out_frame = null;
     out_beat  = 0;
     sop_seen  = 0;
+    gap_end   = -1;
   end else begin
+    if (gap_end >= 0) gap_watch();
     if (m_axis_tvalid === 1'b1 && out_beat == 0 && !sop_seen) begin
       sop_seen  = 1;
       sop_cycle = cycle;
@@ -321,6 +380,7 @@ always @(posedge clk) begin
           out_frame = null;
         end else begin
           out_frame = expected.pop_front();
+          drops_ahead.delete(out_frame.id);
           if (egress_trace) begin
             $display("[%0d] SOP of frame %0d from port %0d, %0d bytes, qid %0d prio %0d color %0d", cycle,
                      out_frame.id, out_frame.port, out_frame.length(), out_frame.qid, out_frame.prio,
@@ -338,6 +398,7 @@ always @(posedge clk) begin
         sop_seen          = 0;
         out_frame         = null;
         last_egress_cycle = cycle;
+        gap_arm();
       end
     end
   end
@@ -474,6 +535,9 @@ task automatic report_measures();
            cycle, latency_max, latency_frames, latency_any_max);
   $display("[%0d] first offer to SOP with egress ready: worst %0d cycles (frame of %0d beats) over %0d frames",
            cycle, offer_delay_max, offer_delay_beats, offer_delay_frames);
+  if (gap_check) begin
+    $display("[%0d] egress gap checked on %0d frames, longest %0d idle cycles", cycle, gap_checks, gap_worst);
+  end
 endtask
 
 // ============================================================================
@@ -491,8 +555,11 @@ function automatic bit work_pending();
   return 0;
 endfunction
 
+// A completed APB access also counts, because at a slow pclk the
+// configuration and counter reads of a test can outlast the watchdog
 always @(posedge clk) begin
-  if ((s_axis_tvalid && s_axis_tready) || (m_axis_tvalid === 1'b1 && m_axis_tready)) begin
+  if ((s_axis_tvalid && s_axis_tready) || (m_axis_tvalid === 1'b1 && m_axis_tready) ||
+      $realtime - apb_done_time < CORE_PERIOD * 1ps) begin
     last_progress <= cycle;
   end
   if (rst_n && cycle - last_progress > longint'(watchdog_cycles) && work_pending() && !tready_hold) begin

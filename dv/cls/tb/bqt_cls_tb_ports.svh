@@ -98,9 +98,16 @@ realtime apb_half = 5000ps;
 
 initial forever #(CORE_HALF) clk = ~clk;
 
+// pclk runs at 25 to 100 MHz, drawn from the seed
 initial begin
   int period_ps;
-  if ($value$plusargs("APB_PERIOD_PS=%d", period_ps)) apb_half = period_ps * 0.5ps;
+  int seed;
+  if (!$value$plusargs("APB_PERIOD_PS=%d", period_ps)) begin
+    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+    period_ps = 1_000_000 / $urandom_range(100, 25);
+  end
+  apb_half = period_ps * 0.5ps;
+  $display("pclk period %0d ps", period_ps);
   #3100ps;
   forever #(apb_half) pclk = ~pclk;
 end

@@ -18,8 +18,15 @@ int                  apb_bound_pclk = 8;
 int unsigned         scratch_value;
 longint              apb_accesses;
 realtime             apb_worst;
+bit                  apb_random_strb;
+bit                  apb_chain;
 
-// An APB reset ends the transfer in flight, as it would in the master
+// pstrb is ignored by the design, so writes may drive any value on it
+initial apb_random_strb = $test$plusargs("APB_RANDOM_STRB");
+
+// An APB reset ends the transfer in flight, as it would in the master.
+// With apb_chain set, the setup phase is driven at once, so that it follows
+// the previous access or a reset release with no idle pclk cycle.
 task automatic apb_access(input bit write, input int addr, input int wdata, output int rdata,
                           output bit error, output bit timed_out);
   realtime start;
@@ -27,14 +34,15 @@ task automatic apb_access(input bit write, input int addr, input int wdata, outp
   int      waited;
   while (apb_busy || !presetn) @(posedge pclk);
   apb_busy = 1;
-  @(posedge pclk);
+  if (!apb_chain) @(posedge pclk);
+  apb_chain = 0;
   start   = $realtime;
   psel    <= 1'b1;
   penable <= 1'b0;
   pwrite  <= write;
   paddr   <= addr[CSR_ADDR_W-1:0];
   pwdata  <= write ? wdata : $urandom;
-  pstrb   <= write ? 4'hF : 4'h0;
+  pstrb   <= !write ? 4'h0 : apb_random_strb ? 4'($urandom) : 4'hF;
   pprot   <= 3'($urandom);
   @(posedge pclk);
   penable <= 1'b1;
@@ -278,10 +286,14 @@ always @(posedge clk) begin
   end
 end
 
-task automatic wait_core_ready(input int polls_max = 6000);
+// Polls run back to back. A core register given as next_read is read in
+// the pclk cycle after the poll that first saw STATUS.ready.
+task automatic wait_core_ready(input int polls_max = 6000, input int next_read = -1);
   int status;
+  int data;
   int polls = 0;
   do begin
+    apb_chain = polls != 0;
     reg_peek(REG_STATUS, status);
     polls++;
   end while (status[0] !== 1'b1 && polls < polls_max);
@@ -290,6 +302,9 @@ task automatic wait_core_ready(input int polls_max = 6000);
     finish_test();
   end
   core_state = CORE_READY;
+  if (next_read < 0) return;
+  apb_chain = 1;
+  reg_read(next_read, data);
 endtask
 
 // Frames in the design and the one on the wires are lost with the core. The
@@ -305,12 +320,15 @@ task automatic flush_frames();
   if (out_frame != null) cut_frames++;
   expected.delete();
   latency_qualified.delete();
+  drops_ahead.delete();
+  drops_since_kept = 0;
+  drops_unknown    = 0;
   out_frame = null;
   out_beat  = 0;
   sop_seen  = 0;
 endtask
 
-task automatic core_reset(input int cycles = 20);
+task automatic core_reset_assert();
   @(negedge clk);
   rst_n           = 1'b0;
   core_state      = CORE_RESET;
@@ -318,20 +336,31 @@ task automatic core_reset(input int cycles = 20);
   flush_frames();
   bqt_cls_model_reset(1);
   services_used.delete();
-  repeat (cycles) @(posedge clk);
+endtask
+
+task automatic core_reset_release();
   @(negedge clk);
   rst_n         = 1'b1;
   core_state    = CORE_UNSURE;
   release_cycle = cycle;
 endtask
 
+task automatic core_reset(input int cycles = 20);
+  core_reset_assert();
+  repeat (cycles) @(posedge clk);
+  core_reset_release();
+endtask
+
 // The first access after an APB reset that cut one off may wait for it to
-// finish in the core, so it is exempt from the access bound
+// finish in the core, so it is exempt from the access bound. STATUS.ready
+// restarts from zero with the APB domain, so either answer to a core access
+// is right until STATUS shows ready again.
 task automatic apb_reset(input int cycles = 4);
   @(negedge pclk);
   if (apb_busy) apb_unbounded = 1;
   presetn       = 1'b0;
   scratch_value = 0;
+  if (core_state == CORE_READY) core_state = CORE_UNSURE;
   bqt_cls_model_write(REG_SCRATCH, 0);
   repeat (cycles) @(posedge pclk);
   @(negedge pclk);

@@ -11,6 +11,7 @@ task automatic test_backpressure();
   void'($value$plusargs("BACKPRESSURE_CYCLES=%d", span));
   rate_config(1'b1);
   measure_start();
+  gap_check = 1;
   foreach (phases[i]) begin
     tready_low_percent = phases[i][0];
     tready_on          = phases[i][1];
@@ -28,5 +29,6 @@ task automatic test_backpressure();
   repeat (3_000) @(posedge clk);
   tready_hold = 0;
   wait_drain();
+  if (gap_checks == 0) tb_error("no egress gap was checked");
   check_counters();
 endtask

@@ -46,6 +46,7 @@ task automatic test_rate();
   rate_config(policers == "random");
 
   measure_start();
+  gap_check = 1;
   offer_random(policers == "random" ? "ipv4_dscp" : "ipv4_udp", 0, PORTS, 100000, span, length);
   gbps = real'(wire_bytes_in) * 8.0 / (real'(measured_cycles) * real'(CORE_PERIOD) * 1.0e-3);
   $display("[%0d] %s bytes, %s policers: %0d frames, %.2f Gb/s offered with the wire gap, %.2f Mpps",
@@ -64,5 +65,9 @@ task automatic test_rate();
     tb_error($sformatf("first offer to SOP took %0d cycles, worst case %0d", offer_delay_max, WORST_DELAY));
   end
   if (gbps < 99.0) tb_error($sformatf("offered only %.2f Gb/s", gbps));
+
+  // At a steady size the next frame arrives as the one ahead leaves, so
+  // only mixed sizes reach the gap check
+  if (length <= 0 && gap_checks == 0) tb_error("no egress gap was checked");
   check_counters();
 endtask

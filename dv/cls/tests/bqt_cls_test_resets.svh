@@ -21,6 +21,41 @@ task automatic check_sweep_end();
   $display("[%0d] s_axis_tready rose %0d cycles after the core reset ended", cycle, ready_cycle - release_cycle);
 endtask
 
+// A core read in the cycle the core reset ends must get pslverr with zero
+// data, because the sweep has only started
+task automatic check_release_read(input string when, input bit error, input bit timed_out, input int data);
+  if (timed_out) tb_error($sformatf("core read %s never completed", when));
+  else if (!error) tb_error($sformatf("core read %s completed without pslverr", when));
+  else if (data != 0) tb_error($sformatf("core read %s with pslverr returned %08h", when, data));
+endtask
+
+// Even rounds release rst_n as the access phase of a core read is sampled,
+// odd rounds place the setup phase of the read in the first pclk cycle
+// after the release
+task automatic release_with_read(input bit setup_after);
+  int  data;
+  bit  error;
+  bit  timed_out;
+  if (!setup_after) begin
+    fork
+      apb_access(1'b0, reg_port_ctrl(1), 0, data, error, timed_out);
+      begin
+        do @(posedge pclk); while (!(psel && penable));
+        core_reset_release();
+      end
+    join
+    check_release_read("whose access phase met the reset release", error, timed_out, data);
+  end else begin
+    while (apb_busy) @(posedge pclk);
+    @(posedge pclk);
+    core_reset_release();
+    @(negedge pclk);
+    apb_chain = 1;
+    apb_access(1'b0, reg_port_ctrl(1), 0, data, error, timed_out);
+    check_release_read("in the first pclk cycle after the reset release", error, timed_out, data);
+  end
+endtask
+
 task automatic test_resets();
   int  rdata;
   bit  error;
@@ -50,7 +85,8 @@ task automatic test_resets();
           end
           begin
             repeat (2) @(posedge pclk);
-            core_reset(40);
+            core_reset_assert();
+            repeat (40) @(posedge clk);
           end
           begin
             @(negedge rst_n);
@@ -67,11 +103,12 @@ task automatic test_resets();
           tb_error("core access in flight at the core reset completed without pslverr");
         end
 
-        // An access in the first cycle after the reset ends
-        apb_access(1'b0, reg_port_ctrl(1), 0, rdata, error, timed_out);
-        if (!error && !ready_seen) tb_error("core access during the sweep completed without pslverr");
-        check_sweep_end();
-        wait_core_ready();
+        // Core reads at the release and right after STATUS.ready
+        release_with_read(round % 2);
+        fork
+          check_sweep_end();
+          wait_core_ready(.next_read(reg_port_ctrl(2)));
+        join
         reg_read(REG_SCRATCH, rdata);
         resets_config();
       end
@@ -95,12 +132,20 @@ task automatic test_resets();
         apb_access(1'b0, REG_ID, 0, rdata, error, timed_out);
         if (error || rdata != CLS_ID_VALUE) tb_error("first access after the APB reset failed");
         reg_read(REG_SCRATCH, rdata);
+        wait_core_ready();
         reg_peek(reg_service(700), rdata);
         if (rdata == service_word_new) bqt_cls_model_write(reg_service(700), rdata);
         else if (rdata != 0) tb_error($sformatf("SERVICE[700] reads %08h after a cut-off write", rdata));
         reg_check(reg_service(700));
         reg_write(REG_SCRATCH, 'h0BAD_CAFE);
         reg_read(REG_SCRATCH, rdata);
+
+        // APB reset with nothing in flight, a core read in the first pclk
+        // cycle after it and another right after STATUS.ready
+        apb_reset();
+        apb_chain = 1;
+        reg_read(reg_port_ctrl(3), rdata);
+        wait_core_ready(.next_read(reg_port_ctrl(4)));
       end
     join
     wait_drain();
