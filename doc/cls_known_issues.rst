@@ -92,11 +92,6 @@ The design issues are given in the following table.
    * - Register answers with an error
      - The register unit returns zero for a lookup or police answer that
        carries an error, whatever data came with it.
-   * - Register crossing bound
-     - The register crossing requires the lookup and police units to answer
-       within 64 cycles. The policer unit testbench allows 96 cycles per
-       access, so it would not catch an answer between 65 and 96 cycles
-       (its longest in ``unit_cls_police`` is 6).
    * - One hold register for byte counters
      - One hold register serves the high word of every byte counter, as
        section 5.6 of the specification allows. A high word read after the
@@ -167,10 +162,15 @@ Test Plan gives the tests named here.
    * - Read-ahead checked as exactly three beats
      - The specification lets egress read at most three beats ahead, and the
        capacity check requires exactly three.
-   * - Egress gaps not checked
-     - No test checks directly that a frame's first beat follows the
-       previous last beat with no idle cycle, or that skipping a dropped
-       frame costs at most one cycle (section 4.9 of the specification).
+   * - Egress gaps checked on late frames only
+     - The gap check takes a decision as present only when the frame's last
+       beat was accepted more than 32 cycles before the frame ahead left,
+       because the testbench cannot see the decision queue. At one steady
+       size and 100 Gb/s the next frame arrives as the one ahead leaves, so
+       ``top_cls_rate_64_1``, ``top_cls_rate_64_2``, ``top_cls_rate_mix_1``,
+       ``top_cls_rate_mix_2`` and ``top_cls_rate_mix_3`` check no gap, and a
+       frame decided early but held back for up to 32 cycles would go
+       unseen. The check runs only in the rate and backpressure tests.
    * - Counters checked at rest only
      - Counters are read and cleared only when traffic has drained, so a
        clear or a read that meets an increment is not provoked. No test
@@ -182,11 +182,24 @@ Test Plan gives the tests named here.
        runs only in ``unit_cls_parse``, ``unit_cls_parse_frames``,
        ``unit_cls_police`` and ``unit_cls_police_2``.
    * - APB corners
-     - The testbench runs ``pclk`` at 100 MHz only, far from the two-thirds
-       limit of the register bridge, and writes always drive ``pstrb`` all
-       ones. After a core reset no access is placed in the first cycle after
-       the release, and the end of the sweep is taken from the first rise of
-       ``s_axis_tready`` with no check against STATUS.ready.
+     - ``pclk`` is drawn between 25 and 100 MHz, far from the two-thirds
+       limit of the register bridge, and each seed runs one frequency.
+       Random ``pstrb`` is driven only in ``top_cls_smoke_1``,
+       ``top_cls_lookup_1`` and ``top_cls_resets_1``. The sweep bound is
+       still measured from the first rise of ``s_axis_tready``.
+   * - Access at a core reset release placed from outside
+     - ``top_cls_resets_1`` releases ``rst_n`` as the access phase of a core
+       read is sampled, or places the setup phase in the first ``pclk``
+       cycle after the release. When the request reaches the core depends
+       on the crossing's synchronizers, which the testbench cannot see, so
+       the first core cycle after the release is aimed at, not proven hit.
+   * - Core access right after an APB reset
+     - STATUS resets to zero with the APB domain, and section 5.1 of the
+       specification gives ``pslverr`` while STATUS.ready is clear, yet
+       section 6 says that an APB reset leaves the core untouched. The
+       testbench therefore accepts either ``pslverr`` with zero data or the
+       model's value for a core access between an APB reset and the next
+       STATUS read that shows ready.
    * - Policer unit register spacing
      - The policer unit testbench leaves one idle cycle between register
        accesses, so back-to-back requests are not driven there.

@@ -43,6 +43,13 @@ compared with the frame, and ``tuser`` must hold its SOP value. At the end of
 every test each counter of every port, and each counter of every service that
 the test configured, is read and compared exactly with the model.
 
+The rate and backpressure tests also check the gaps between frames on
+``m_axis``. When a kept frame's last beat left and the next kept frame's last
+beat had been accepted more than 32 cycles earlier, its decision is taken as
+present (section 4.10 of the specification). With ``m_axis_tready`` high from
+then on, its first beat must be presented in the next cycle, one cycle later
+for each frame that the model dropped between the two.
+
 1.4 Raced writes
 ----------------
 
@@ -68,17 +75,22 @@ until its beat is accepted. Assertions require ``m_axis_tvalid`` and
 ``s_axis_tready`` to be low while ``rst_n`` is asserted, and ``pready``,
 ``pslverr`` and ``prdata`` to be known when an access completes.
 
-The APB master runs ``pclk`` at 100 MHz and fails any access that takes longer
-than 8 ``pclk`` plus 96 ``clk`` cycles (section 5.1 of the specification),
-except the first after an APB reset that cut one off. It expects ``pslverr``
-from the address map and from what it knows of the core's reset state, and
-checks ID, STATUS and SCRATCH on every read.
+The APB master runs ``pclk`` at a frequency drawn from the seed between 25
+and 100 MHz, and fails any access that takes longer than 8 ``pclk`` plus 96
+``clk`` cycles (section 5.1 of the specification), except the first after an
+APB reset that cut one off. It expects ``pslverr`` from the address map and
+from what it knows of the core's reset state, and checks ID, STATUS and
+SCRATCH on every read. Writes drive ``pstrb`` all ones, or random values in
+``top_cls_smoke_1``, ``top_cls_lookup_1`` and ``top_cls_resets_1``, where
+the model still takes every write whole. Between an APB reset and the next
+read of STATUS that shows ready, a core access may get ``pslverr`` with zero
+data or complete as the model predicts.
 
 1.6 Watchdog and verdict
 ------------------------
 
 A watchdog fails a test after 50,000 cycles with no transfer on either stream
-while frames are pending, and after 4,000,000 cycles in all. A test prints its
+and no completed APB access while frames are pending, and after 4,000,000 cycles in all. A test prints its
 ``PASSED`` line only when it counted no error, and the make rule also requires
 a clean exit.
 
@@ -240,15 +252,15 @@ Runs marked test are in ``make test`` and runs marked long in ``make long``.
        policer for 20,000 cycles, of 64, 65 and 9,216 bytes (seeds 1, 1 and
        3)
      - No held-back beat. Offer delay at most 305 cycles. At least 99 Gb/s
-       offered
-     - 3.3, 4.6, 4.10, C2
+       offered. Egress gaps
+     - 3.3, 4.6, 4.9, 4.10, C2
      - test
    * - ``top_cls_rate_64_2``, ``top_cls_rate_mix_2``, ``top_cls_rate_mix_4``
      - The same with a service per port, random classes, initial colors and
        eight random profiles, of 64 bytes, 1,518 bytes and a mixture from 64
        to 9,216 bytes (seeds 2, 2 and 4)
-     - As above
-     - 3.3, 4.6, 4.10, C2
+     - As above, with at least one frame gap-checked in the mixed run
+     - 3.3, 4.6, 4.9, 4.10, C2
      - test
    * - ``top_cls_mixed_rate_1``
      - The same with one policer pair, of 9,216-byte frames among 64-byte
@@ -281,21 +293,30 @@ Runs marked test are in ``make test`` and runs marked long in ``make long``.
        ``m_axis_tready`` low in 50%, 90% and 10% of cycles at random and in
        patterns of 1 high and 1 low, 3 and 7, 40 and 200, for 8,000 cycles
        each. Then 60 mixed frames against 3,000 cycles of stopped egress
-     - None
+     - Egress gaps, with at least one frame checked
      - 3.3, 4.9
      - test
    * - ``top_cls_resets_1``
-     - Two rounds under traffic. A core reset of 40 cycles while a frame is
-       part way out on ``m_axis`` and a core read is in flight, with APB
-       accesses during the reset. An APB reset while a core write to an
-       unused service is in flight
+     - Two rounds under traffic. A core reset of at least 40 cycles while a
+       frame is part way out on ``m_axis`` and a core read is in flight, with
+       APB accesses during the reset. It is released as the access phase of
+       a core read is sampled (first round), or just before a core read
+       whose setup phase falls in the first ``pclk`` cycle after the release
+       (second round). A core read follows the STATUS read that first shows
+       ready with no idle cycle. An APB reset while a core write to an
+       unused service is in flight. A second APB reset with no access in
+       flight, followed by a core read in the first ``pclk`` cycle after it
+       and another right after STATUS shows ready
      - The sweep ends within 2 x policers + 256 cycles of each release. The
-       read in flight and core accesses in reset or in the sweep get
-       ``pslverr``. SCRATCH keeps its value through the core reset and reads
-       zero after the APB reset, and the first access after it completes.
-       The cut-off write lands whole or not at all. At least one frame is
-       cut on ``m_axis``, and its remaining beats would fail the scoreboard.
-       The capacity check at the end
+       read in flight, core accesses in reset or in the sweep and the read at
+       the release get ``pslverr`` and read zero. The read after STATUS.ready
+       completes with the model's value. SCRATCH keeps its value through the
+       core reset and reads zero after the APB reset, and the first access
+       after it completes. The cut-off write lands whole or not at all. After
+       the second APB reset, both reads complete within the bound and match
+       the model or get ``pslverr`` with zero data (the second must match the
+       model). At least one frame is cut on ``m_axis``, and its remaining
+       beats would fail the scoreboard. The capacity check at the end
      - 2, 5.1, 6, C5
      - test
    * - ``top_cls_sweep_race_1``
@@ -421,7 +442,8 @@ table.
        in 32 cycles through which 8 frames or more waited. LEVEL_C and
        LEVEL_P between what the frames left and that level filled up to the
        read. Each raced write matched at a
-       place in its window. Every access within 96 cycles, and the sweep
+       place in its window. Every access within the 64 cycles that the
+       register crossing waits, and the sweep
        within 2 x policers + 256 cycles
    * - ``unit_cls_police_full``
      - As above at full size (seed 2), with 10,000 random frames
