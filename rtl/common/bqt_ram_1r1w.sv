@@ -101,18 +101,23 @@ module bqt_ram_1r1w #(
 
   if (KIND == KIND_FLOPS) begin : g_flops
 
-    logic [WIDTH-1:0] mem[DEPTH];
+    // A depth that is not a power of two leaves rows past its end, which are
+    // never written and read as zero
+    localparam int unsigned ROWS = 2 ** ADDR_W;
+    localparam bit WHOLE = DEPTH == ROWS;
+
+    logic [WIDTH-1:0] mem[ROWS];
     logic [WIDTH-1:0] rdata_q;
 
     always_ff @(posedge clk) begin
-      if (we) begin
+      if (we && (WHOLE || int'(waddr) < DEPTH)) begin
         mem[waddr] <= (mem[waddr] & ~wmask) | (wdata & wmask);
       end
     end
 
     always_ff @(posedge clk) begin
       if (re) begin
-        rdata_q <= mem[raddr];
+        rdata_q <= (WHOLE || int'(raddr) < DEPTH) ? mem[raddr] : '0;
       end
     end
 
@@ -131,6 +136,7 @@ module bqt_ram_1r1w #(
     localparam int unsigned WORDS = ceil_div(DEPTH, PACK);
     localparam int unsigned ROWS = ceil_div(WORDS, TILE_DEPTH);
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned ROW_SLOTS = (ROWS > 1) ? 2 ** ROW_W : 1;
     localparam int unsigned PACKED_W = WIDTH * PACK;
     localparam int unsigned COLUMNS = ceil_div(PACKED_W, TILE_WIDTH);
     localparam int unsigned WIDE_W = COLUMNS * TILE_WIDTH;
@@ -174,8 +180,13 @@ module bqt_ram_1r1w #(
       end
     end
 
-    // Read data of every row, selected by the row and slot of the latest read
-    logic [ROWS-1:0][WIDE_W-1:0] row_rdata;
+    // Read data of every row, selected by the row and slot of the latest read.
+    // Row numbers past the last row read as zero.
+    logic [ROW_SLOTS-1:0][WIDE_W-1:0] row_rdata;
+
+    if (ROW_SLOTS > ROWS) begin : g_row_pad
+      assign row_rdata[ROW_SLOTS-1:ROWS] = '0;
+    end
 
     // The pad columns above the packed entries are never read
     /* verilator lint_off UNUSEDSIGNAL */

@@ -101,18 +101,23 @@ module bqt_ram_sp #(
 
   if (KIND == KIND_FLOPS) begin : g_flops
 
-    logic [WIDTH-1:0] mem[DEPTH];
+    // A depth that is not a power of two leaves rows past its end, which are
+    // never written and read as zero
+    localparam int unsigned ROWS = 2 ** ADDR_W;
+    localparam bit WHOLE = DEPTH == ROWS;
+
+    logic [WIDTH-1:0] mem[ROWS];
     logic [WIDTH-1:0] rdata_q;
 
     always_ff @(posedge clk) begin
-      if (en && we) begin
+      if (en && we && (WHOLE || int'(addr) < DEPTH)) begin
         mem[addr] <= wdata;
       end
     end
 
     always_ff @(posedge clk) begin
       if (en && !we) begin
-        rdata_q <= mem[addr];
+        rdata_q <= (WHOLE || int'(addr) < DEPTH) ? mem[addr] : '0;
       end
     end
 
@@ -130,6 +135,7 @@ module bqt_ram_sp #(
     localparam int unsigned ROWS = ceil_div(DEPTH, TILE_DEPTH);
     localparam int unsigned COLUMNS = ceil_div(WIDTH, TILE_WIDTH);
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned ROW_SLOTS = (ROWS > 1) ? 2 ** ROW_W : 1;
     localparam int unsigned WIDE_W = COLUMNS * TILE_WIDTH;
 
     localparam int unsigned SPLIT_W = TILE_ADDR_W + ROW_W;
@@ -145,8 +151,13 @@ module bqt_ram_sp #(
     assign row        = addr_wide[TILE_ADDR_W+:ROW_W];
     assign wdata_wide = {{(WIDE_W - WIDTH) {1'b0}}, wdata};
 
-    // Read data of every row, selected by the row of the latest read
-    logic [ROWS-1:0][WIDE_W-1:0] row_rdata;
+    // Read data of every row, selected by the row of the latest read. Row
+    // numbers past the last row read as zero.
+    logic [ROW_SLOTS-1:0][WIDE_W-1:0] row_rdata;
+
+    if (ROW_SLOTS > ROWS) begin : g_row_pad
+      assign row_rdata[ROW_SLOTS-1:ROWS] = '0;
+    end
 
     // The pad columns above WIDTH are never read
     /* verilator lint_off UNUSEDSIGNAL */
