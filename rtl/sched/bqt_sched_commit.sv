@@ -52,6 +52,11 @@ module bqt_sched_commit
   localparam int unsigned PIDX_W = index_width(CFG.ports);
   localparam int unsigned VIDX_W = index_width(CFG.services);
 
+  // Conformance read by a service index, zero past the last service
+  logic [2**VIDX_W-1:0] pir_ok_padded;
+
+  assign pir_ok_padded = (2 ** VIDX_W)'(service_pir_ok);
+
   // ==========================================================================
   // C1 commit test, pop and charge
   // ==========================================================================
@@ -115,7 +120,7 @@ module bqt_sched_commit
     site_rewrite.work          = others_work;
     site_rewrite.service_only  = '0;
     if (queue_dec.service_found) begin
-      if (service_pir_ok[VIDX_W'(queue_dec.service)]) begin
+      if (pir_ok_padded[VIDX_W'(queue_dec.service)]) begin
         site_rewrite.work = others_work | service_work;
       end
       site_rewrite.service_only = service_work & ~others_work;
@@ -414,6 +419,12 @@ module bqt_sched_commit
   bqt_sched_cov_site_turn_emptied :
   cover property (@(posedge clk) disable iff (!rst_n)
       c2_dec.valid && c2_dec.commit && c2_dec.site_empty && !c2_dec.site_committed);
+
+  bqt_sched_commit_service_exists :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queue_dec.valid && queue_dec.service_found |->
+                   32'(queue_dec.service) < CFG.services)
+  else $error("commit of a service that does not exist");
 `endif
 
 endmodule

@@ -54,6 +54,21 @@ module bqt_sched_elig
 
   localparam int unsigned VIDX_W = index_width(CFG.services);
   localparam int unsigned SIDX_W = index_width(CFG.sites);
+  localparam int unsigned SWEEP_INDEX_W = WORD_W + $clog2(LANES);
+
+  // ==========================================================================
+  // Arrays read by an index, zero past the last entry
+  // ==========================================================================
+
+  // The sweep index holds a word and a lane, because the services fill whole
+  // words of LANES
+  logic [2**SWEEP_INDEX_W-1:0]                 sweep_pir_ok;
+  logic [2**SWEEP_INDEX_W-1:0][SVC_QUEUES-1:0] sweep_nonempty;
+  logic [       2**VIDX_W-1:0]                 pir_ok_padded;
+
+  assign sweep_pir_ok   = (2 ** SWEEP_INDEX_W)'(service_pir_ok);
+  assign sweep_nonempty = (2 ** SWEEP_INDEX_W * SVC_QUEUES)'(nonempty);
+  assign pir_ok_padded  = (2 ** VIDX_W)'(service_pir_ok);
 
   // ==========================================================================
   // Enqueue sets
@@ -104,12 +119,15 @@ module bqt_sched_elig
   // covers, instead of setting its site from stale bits.
   always_comb begin
     for (int unsigned i = 0; i < LANES; i++) begin
+      // The bits above the sweep index are zero
+      /* verilator lint_off UNUSEDSIGNAL */
       int unsigned service;
+      /* verilator lint_on UNUSEDSIGNAL */
       logic        served;
       service = 32'(sweep_word) * LANES + i;
       served = in_decision(SERVICE_W'(service));
-      lane_work_d[i] = (service_pir_ok[service] && !served) ?
-          queues_to_prios(nonempty[service*SVC_QUEUES+:SVC_QUEUES], prio_map) : '0;
+      lane_work_d[i] = (sweep_pir_ok[SWEEP_INDEX_W'(service)] && !served) ?
+          queues_to_prios(sweep_nonempty[SWEEP_INDEX_W'(service)], prio_map) : '0;
     end
   end
 
@@ -155,7 +173,7 @@ module bqt_sched_elig
         end
       end
       if (enq_valid && !enq_served && parent_rdata == SITE_W'(s) &&
-          service_pir_ok[enq_service]) begin
+          pir_ok_padded[enq_service]) begin
         sets[s][enq_prio] = 1'b1;
       end
     end
@@ -181,6 +199,8 @@ module bqt_sched_elig
   } rewrite_t;
 
   rewrite_t                                   rewrite_c2;
+  logic     [   2**SIDX_W-1:0][NUM_PRIOS-1:0] work_padded;
+  logic     [   2**SIDX_W-1:0][NUM_PRIOS-1:0] sets_padded;
   logic     [   NUM_PRIOS-1:0]                sets_c2;
   logic     [   NUM_PRIOS-1:0]                work_c2;
   logic     [   NUM_PRIOS-1:0]                clearable_c2;
@@ -195,11 +215,14 @@ module bqt_sched_elig
   // while a decision is in C2. Its site's work is then taken from the site
   // bitmap and the sets alone, which keeps the live pause of the commit out
   // of this path.
+  assign work_padded = (2 ** SIDX_W * NUM_PRIOS)'(site_work);
+  assign sets_padded = (2 ** SIDX_W * NUM_PRIOS)'(sets);
+
   always_comb begin
-    work_c2      = site_work[SIDX_W'(rewrite_c2.site)] | sets[SIDX_W'(rewrite_c2.site)];
+    work_c2      = work_padded[SIDX_W'(rewrite_c2.site)] | sets_padded[SIDX_W'(rewrite_c2.site)];
     clearable_c2 = '0;
     if (rewrite_c2.valid && rewrite_c2.service_valid) begin
-      clearable_c2 = rewrite_c2.service_only & ~(sets_c2 | sets[SIDX_W'(rewrite_c2.site)]);
+      clearable_c2 = rewrite_c2.service_only & ~(sets_c2 | sets_padded[SIDX_W'(rewrite_c2.site)]);
     end
   end
 
@@ -221,7 +244,7 @@ module bqt_sched_elig
           service: site_rewrite.service,
           service_only: site_rewrite.service_only
       };
-      sets_c2 <= sets[SIDX_W'(site_rewrite.site)];
+      sets_c2 <= sets_padded[SIDX_W'(site_rewrite.site)];
       keep_c3 <= work_c2 & ~clearable_c2;
       clear_c3 <= work_c2 & clearable_c2;
       for (int unsigned s = 0; s < CFG.sites; s++) begin
@@ -347,6 +370,14 @@ module bqt_sched_elig
   bqt_sched_enq_during_init :
   assert property (@(posedge clk) disable iff (!rst_n) enq_note.valid |-> init_done)
   else $error("enqueue notice before the scheduler is ready");
+
+  bqt_sched_sweep_word_exists :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(sweep_word) < WORDS)
+  else $error("parent sweep past its last word");
+
+  bqt_sched_enq_service_exists :
+  assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> 32'(enq_service) < CFG.services)
+  else $error("enqueue of a service that does not exist");
 `endif
 
 endmodule

@@ -230,17 +230,24 @@ module bqt_sched_port
   // Round-robin pick, urgent ports first, one per slot
   // ==========================================================================
 
-  logic                 pick_slot;
-  logic [   PIDX_W-1:0] urgent_ptr;
-  logic [   PIDX_W-1:0] ready_ptr;
-  logic [CFG.ports-1:0] urgent_from;
-  logic [CFG.ports-1:0] ready_from;
-  logic                 urgent_found;
-  logic [   PIDX_W-1:0] urgent_index;
-  logic                 ready_found;
-  logic [   PIDX_W-1:0] ready_index;
-  logic                 pick_valid;
-  logic [   PIDX_W-1:0] pick_index;
+  logic                                pick_slot;
+  logic [   PIDX_W-1:0]                urgent_ptr;
+  logic [   PIDX_W-1:0]                ready_ptr;
+  logic [CFG.ports-1:0]                urgent_from;
+  logic [CFG.ports-1:0]                ready_from;
+  logic                                urgent_found;
+  logic [   PIDX_W-1:0]                urgent_index;
+  logic                                ready_found;
+  logic [   PIDX_W-1:0]                ready_index;
+  logic                                pick_valid;
+  logic [   PIDX_W-1:0]                pick_index;
+
+  // Read by the pick index, zero past the last port
+  logic [2**PIDX_W-1:0]                cir_ok_padded;
+  logic [2**PIDX_W-1:0][NUM_PRIOS-1:0] pause_padded;
+
+  assign cir_ok_padded = (2 ** PIDX_W)'(port_cir_ok);
+  assign pause_padded  = (2 ** PIDX_W * NUM_PRIOS)'(pause_sample);
 
   function automatic logic [CFG.ports-1:0] from_mask(input logic [PIDX_W-1:0] ptr);
     logic [CFG.ports-1:0] mask;
@@ -295,8 +302,8 @@ module bqt_sched_port
       ready_from         <= from_mask(ready_ptr);
       port_dec.valid     <= pick_valid;
       port_dec.port      <= PORT_W'(pick_index);
-      port_dec.committed <= port_cir_ok[pick_index];
-      port_dec.pause     <= pause_sample[pick_index];
+      port_dec.committed <= cir_ok_padded[pick_index];
+      port_dec.pause     <= pause_padded[pick_index];
       if (pick_valid && urgent_found) begin
         urgent_ptr <= urgent_index + 1'b1;
       end else if (pick_valid) begin
@@ -404,6 +411,10 @@ module bqt_sched_port
     ) |-> ##[1:8] !in_flight[p])
     else $error("port decision stayed in flight past eight cycles");
   end
+
+  bqt_sched_port_pick_exists :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> 32'(pick_index) < CFG.ports)
+  else $error("pick of a port that does not exist");
 `endif
 
 endmodule

@@ -34,6 +34,11 @@ module bqt_sched_queue
 
   localparam int unsigned PIDX_W = index_width(CFG.ports);
 
+  // Pause read by a port index, zero past the last port
+  logic [2**PIDX_W-1:0][NUM_PRIOS-1:0] pause_padded;
+
+  assign pause_padded = (2 ** PIDX_W * NUM_PRIOS)'(pfc_pause);
+
   // ==========================================================================
   // Eligible queues
   // ==========================================================================
@@ -50,7 +55,7 @@ module bqt_sched_queue
     cfg = alive ? service_cfg : '0;
     state = alive ? service_state : '0;
     eligible = service_dec.queues &
-        prios_to_queues(~(pfc_pause[PIDX_W'(service_dec.port)] | service_dec.pause), prio_map);
+        prios_to_queues(~(pause_padded[PIDX_W'(service_dec.port)] | service_dec.pause), prio_map);
     collision = 1'b0;
     for (int unsigned i = 0; i < POP_HISTORY; i++) begin
       collision |= recent_pop_valid[i] && recent_pop_service[i] == service_dec.service;
@@ -188,6 +193,11 @@ module bqt_sched_queue
   assert property (@(posedge clk) disable iff (!rst_n)
                    !(service_skip && queue_skip) && !(service_dec.site_skip && service_skip))
   else $error("two skips in one decision");
+
+  bqt_sched_queue_port_exists :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   service_dec.valid |-> 32'(service_dec.port) < CFG.ports)
+  else $error("decision for a port that does not exist");
 `endif
 
 endmodule

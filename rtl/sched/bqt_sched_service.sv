@@ -43,6 +43,11 @@ module bqt_sched_service
   localparam int unsigned GROUPS = (CFG.services + GROUP - 1) / GROUP;
   localparam int unsigned SHIFT = (GROUP > 1) ? $clog2(GROUP) : 0;
 
+  // Pause read by a port index, zero past the last port
+  logic [2**PIDX_W-1:0][NUM_PRIOS-1:0] pause_padded;
+
+  assign pause_padded = (2 ** PIDX_W * NUM_PRIOS)'(pfc_pause);
+
   // ==========================================================================
   // Services waiting out of turn
   // ==========================================================================
@@ -154,7 +159,8 @@ module bqt_sched_service
     cfg        = site_valid ? site_cfg : '0;
     state      = site_valid ? site_state : '0;
     skip       = site_valid && !site_dec.committed && !deficit_positive(state.deficit);
-    queue_mask = prios_to_queues(~(pfc_pause[PIDX_W'(site_dec.port)] | site_dec.pause), prio_map);
+    queue_mask = prios_to_queues(~(pause_padded[PIDX_W'(site_dec.port)] | site_dec.pause),
+                                 prio_map);
     for (int unsigned v = 0; v < CFG.services; v++) begin
       eligible[v] = site_valid && in_range[v] && service_pir_ok[v] &&
           (nonempty[v*SVC_QUEUES+:SVC_QUEUES] & queue_mask) != '0;
@@ -363,6 +369,11 @@ module bqt_sched_service
   bqt_sched_service_has_work :
   assert property (@(posedge clk) disable iff (!rst_n) service_read |-> eligible_q[VIDX_W'(service_read_index)])
   else $error("service picked without eligible work");
+
+  bqt_sched_service_port_exists :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   site_dec.valid |-> 32'(site_dec.port) < CFG.ports)
+  else $error("decision for a port that does not exist");
 `endif
 
 endmodule

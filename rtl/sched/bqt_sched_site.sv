@@ -43,6 +43,21 @@ module bqt_sched_site
   logic [CFG.ports-1:0][SITE_W-1:0] committed_ptr;
   logic [CFG.ports-1:0][SITE_W-1:0] excess_ptr;
 
+  // Port arrays read by a port index, zero past the last port
+  localparam int unsigned PORT_SLOTS = 2 ** PIDX_W;
+
+  logic [PORT_SLOTS-1:0][   SITE_W-1:0] first_padded;
+  logic [PORT_SLOTS-1:0][   SITE_W-1:0] last_padded;
+  logic [PORT_SLOTS-1:0][NUM_PRIOS-1:0] pause_padded;
+  logic [PORT_SLOTS-1:0][   SITE_W-1:0] committed_padded;
+  logic [PORT_SLOTS-1:0][   SITE_W-1:0] excess_padded;
+
+  assign first_padded     = (PORT_SLOTS * SITE_W)'(port_first);
+  assign last_padded      = (PORT_SLOTS * SITE_W)'(port_last);
+  assign pause_padded     = (PORT_SLOTS * NUM_PRIOS)'(pfc_pause);
+  assign committed_padded = (PORT_SLOTS * SITE_W)'(committed_ptr);
+  assign excess_padded    = (PORT_SLOTS * SITE_W)'(excess_ptr);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       committed_ptr <= '0;
@@ -89,10 +104,10 @@ module bqt_sched_site
       turn_site   <= '0;
     end else begin
       mark_valid  <= ptr_update.valid && ptr_update.excess_we;
-      mark_from   <= excess_ptr[PIDX_W'(ptr_update.port)];
+      mark_from   <= excess_padded[PIDX_W'(ptr_update.port)];
       mark_to     <= ptr_update.site;
-      mark_first  <= port_first[PIDX_W'(ptr_update.port)];
-      mark_last   <= port_last[PIDX_W'(ptr_update.port)];
+      mark_first  <= first_padded[PIDX_W'(ptr_update.port)];
+      mark_last   <= last_padded[PIDX_W'(ptr_update.port)];
       drop_valid  <= ptr_update.valid && ptr_update.turn_end && ptr_update.out_of_turn;
       empty_valid <= ptr_update.valid && ptr_update.empty;
       turn_site   <= ptr_update.site;
@@ -146,9 +161,9 @@ module bqt_sched_site
 
   always_comb begin
     port_index = PIDX_W'(port_dec.port);
-    first      = port_first[port_index];
-    last       = port_last[port_index];
-    mask       = ~(pfc_pause[port_index] | port_dec.pause);
+    first      = first_padded[port_index];
+    last       = last_padded[port_index];
+    mask       = ~(pause_padded[port_index] | port_dec.pause);
     for (int unsigned s = 0; s < CFG.sites; s++) begin
       eligible[s] = SITE_W'(s) >= first && SITE_W'(s) <= last && site_pir_ok[s] &&
           (site_work[s] & mask) != '0;
@@ -192,8 +207,8 @@ module bqt_sched_site
       .committed      (committed),
       .eligible       (eligible),
       .waiting        (waiting),
-      .committed_ptr  (committed_ptr[port_index]),
-      .excess_ptr     (excess_ptr[port_index]),
+      .committed_ptr  (committed_padded[port_index]),
+      .excess_ptr     (excess_padded[port_index]),
       .data           ('0),
       .committed_found(committed_found),
       .committed_index(committed_index),
@@ -269,6 +284,11 @@ module bqt_sched_site
   assert property (@(posedge clk) disable iff (!rst_n)
                    ptr_update.valid |-> 32'(ptr_update.port) < CFG.ports)
   else $error("pointer update for a port that does not exist");
+
+  bqt_sched_site_port_exists :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   port_dec.valid |-> 32'(port_dec.port) < CFG.ports)
+  else $error("decision for a port that does not exist");
 `endif
 
 endmodule

@@ -320,6 +320,15 @@ module bqt_sched_tables
     end
   end
 
+  // Arrays read by a register index, zero past the last entry
+  logic [2**PIDX_W-1:0][SITE_W-1:0] first_padded;
+  logic [2**PIDX_W-1:0][SITE_W-1:0] last_padded;
+  logic [2**LANE_W-1:0][SITE_W-1:0] sweep_padded;
+
+  assign first_padded = (2 ** PIDX_W * SITE_W)'(port_first);
+  assign last_padded  = (2 ** PIDX_W * SITE_W)'(port_last);
+  assign sweep_padded = (2 ** LANE_W * SITE_W)'(sweep_rdata);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_state   <= CSR_IDLE;
@@ -365,7 +374,7 @@ module bqt_sched_tables
                     port_last[PIDX_W'(decode_index)]  <= csr_req.wdata[8+:SITE_W];
                   end
                   csr_rdata <= CSR_DATA_W'({
-                    port_last[PIDX_W'(decode_index)], port_first[PIDX_W'(decode_index)]
+                    last_padded[PIDX_W'(decode_index)], first_padded[PIDX_W'(decode_index)]
                   });
                 end
                 TARGET_QUEUE_STRICT: csr_rdata <= '0;
@@ -386,7 +395,7 @@ module bqt_sched_tables
               csr_rdata <= CSR_DATA_W'({6'd0, site_cfg.last, 6'd0, site_cfg.first});
             end
             TARGET_SITE_QUANTUM: csr_rdata <= CSR_DATA_W'(site_cfg.quantum);
-            TARGET_PARENT: csr_rdata <= CSR_DATA_W'(sweep_rdata[csr_word_lane]);
+            TARGET_PARENT: csr_rdata <= CSR_DATA_W'(sweep_padded[csr_word_lane]);
             TARGET_SERVICE_QUANTUM: csr_rdata <= CSR_DATA_W'(service_cfg.quantum);
             default: csr_rdata <= CSR_DATA_W'(lane_quantum(service_cfg.queue_quantum, csr_lane));
           endcase
