@@ -216,6 +216,53 @@ module bqt_adm_csr
     end
   end
 
+  // Tables widened to every value of their index, zero past the last entry.
+  // The WRED colors take a fourth entry for the same reason.
+  localparam int unsigned PORT_SLOTS = 2 ** PORT_SEL_W;
+  localparam int unsigned PAIR_SLOTS = 2 ** PAIR_W;
+  localparam int unsigned PROFILE_SLOTS = 2 ** PROFILE_W;
+  localparam int unsigned COLOR_SLOTS = 4;
+
+  logic [   PORT_SLOTS-1:0][      LEN_W-1:0]              port_max_padded;
+  logic [   PORT_SLOTS-1:0][    COUNT_W-1:0]              xport_used_padded;
+  logic [   PAIR_SLOTS-1:0][    COUNT_W-1:0]              xoff_padded;
+  logic [   PAIR_SLOTS-1:0][    COUNT_W-1:0]              xon_padded;
+  logic [   PAIR_SLOTS-1:0][    COUNT_W-1:0]              headroom_padded;
+  logic [   PAIR_SLOTS-1:0]                               pair_xoff_padded;
+  logic [   PAIR_SLOTS-1:0][    COUNT_W-1:0]              pair_headroom_padded;
+  logic [   PAIR_SLOTS-1:0][    COUNT_W-1:0]              pair_shared_padded;
+  logic [   PAIR_SLOTS-1:0][           31:0]              xoff_count_padded;
+  logic [   PAIR_SLOTS-1:0][    COUNT_W-1:0]              hwm_padded;
+  logic [PROFILE_SLOTS-1:0][COLOR_SLOTS-1:0][COUNT_W-1:0] wred_min_padded;
+  logic [PROFILE_SLOTS-1:0][COLOR_SLOTS-1:0][COUNT_W-1:0] wred_max_padded;
+  logic [PROFILE_SLOTS-1:0][COLOR_SLOTS-1:0][       31:0] wred_slope_padded;
+  logic [PROFILE_SLOTS-1:0][            3:0]              wred_weight_padded;
+
+  assign port_max_padded      = (PORT_SLOTS * LEN_W)'(port_max_len);
+  assign xport_used_padded    = (PORT_SLOTS * COUNT_W)'(express_port_used);
+  assign xoff_padded          = (PAIR_SLOTS * COUNT_W)'(xoff_thresh);
+  assign xon_padded           = (PAIR_SLOTS * COUNT_W)'(xon_thresh);
+  assign headroom_padded      = (PAIR_SLOTS * COUNT_W)'(headroom_limit);
+  assign pair_xoff_padded     = PAIR_SLOTS'(pair_xoff);
+  assign pair_headroom_padded = (PAIR_SLOTS * COUNT_W)'(pair_headroom);
+  assign pair_shared_padded   = (PAIR_SLOTS * COUNT_W)'(pair_shared);
+  assign xoff_count_padded    = (PAIR_SLOTS * 32)'(xoff_count);
+  assign hwm_padded           = (PAIR_SLOTS * COUNT_W)'(headroom_hwm);
+  assign wred_weight_padded   = (PROFILE_SLOTS * 4)'(wred_weight);
+
+  always_comb begin
+    wred_min_padded   = '0;
+    wred_max_padded   = '0;
+    wred_slope_padded = '0;
+    for (int f = 0; f < PROFILES; f++) begin
+      for (int k = 0; k < WRED_COLORS; k++) begin
+        wred_min_padded[f][k]   = wred_min[f][k];
+        wred_max_padded[f][k]   = wred_max[f][k];
+        wred_slope_padded[f][k] = wred_slope[f][k];
+      end
+    end
+  end
+
   logic [CSR_DATA_W-1:0] read_data;
 
   // Each table is read by its index rather than by a loop of compares, which
@@ -232,22 +279,25 @@ module bqt_adm_csr
       SEL_HEADROOM_USED: read_data = 32'(headroom_used);
       SEL_EXPRESS_USED:  read_data = 32'(express_used);
       SEL_LFSR:          read_data = lfsr_value;
-      SEL_PORT_MAX:      read_data = 32'(port_max_len[port_sel_q]);
-      SEL_XPORT_USED:    read_data = 32'(express_port_used[port_sel_q]);
-      SEL_XOFF:          read_data = 32'(xoff_thresh[pair_sel_q]);
-      SEL_XON:           read_data = 32'(xon_thresh[pair_sel_q]);
-      SEL_HEADROOM:      read_data = 32'(headroom_limit[pair_sel_q]);
+      SEL_PORT_MAX:      read_data = 32'(port_max_padded[port_sel_q]);
+      SEL_XPORT_USED:    read_data = 32'(xport_used_padded[port_sel_q]);
+      SEL_XOFF:          read_data = 32'(xoff_padded[pair_sel_q]);
+      SEL_XON:           read_data = 32'(xon_padded[pair_sel_q]);
+      SEL_HEADROOM:      read_data = 32'(headroom_padded[pair_sel_q]);
       SEL_PAIR_STATUS: begin
         read_data = {
-          pair_xoff[pair_sel_q], pair_headroom[pair_sel_q], 1'b0, pair_shared[pair_sel_q]
+          pair_xoff_padded[pair_sel_q],
+          pair_headroom_padded[pair_sel_q],
+          1'b0,
+          pair_shared_padded[pair_sel_q]
         };
       end
-      SEL_XOFF_COUNT:    read_data = xoff_count[pair_sel_q];
-      SEL_HWM:           read_data = 32'(headroom_hwm[pair_sel_q]);
-      SEL_WRED_MIN:      read_data = 32'(wred_min[profile_sel_q][color_sel_q]);
-      SEL_WRED_MAX:      read_data = 32'(wred_max[profile_sel_q][color_sel_q]);
-      SEL_WRED_SLOPE:    read_data = wred_slope[profile_sel_q][color_sel_q];
-      SEL_WRED_WEIGHT:   read_data = 32'(wred_weight[profile_sel_q]);
+      SEL_XOFF_COUNT:    read_data = xoff_count_padded[pair_sel_q];
+      SEL_HWM:           read_data = 32'(hwm_padded[pair_sel_q]);
+      SEL_WRED_MIN:      read_data = 32'(wred_min_padded[profile_sel_q][color_sel_q]);
+      SEL_WRED_MAX:      read_data = 32'(wred_max_padded[profile_sel_q][color_sel_q]);
+      SEL_WRED_SLOPE:    read_data = wred_slope_padded[profile_sel_q][color_sel_q];
+      SEL_WRED_WEIGHT:   read_data = 32'(wred_weight_padded[profile_sel_q]);
       default:           read_data = '0;
     endcase
   end
@@ -397,6 +447,25 @@ module bqt_adm_csr
       csr_req
   ))
   else $error("register request changed before its answer");
+
+  // The decode keeps every table read inside its table, so no padded entry
+  // is read
+  logic port_read;
+  logic pair_read;
+  logic profile_read;
+
+  assign port_read = sel_q == SEL_PORT_MAX || sel_q == SEL_XPORT_USED;
+  assign pair_read = sel_q == SEL_XOFF || sel_q == SEL_XON || sel_q == SEL_HEADROOM ||
+      sel_q == SEL_PAIR_STATUS || sel_q == SEL_XOFF_COUNT || sel_q == SEL_HWM;
+  assign profile_read = sel_q == SEL_WRED_MIN || sel_q == SEL_WRED_MAX ||
+      sel_q == SEL_WRED_SLOPE || sel_q == SEL_WRED_WEIGHT;
+
+  bqt_adm_csr_read_in_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == ACCESS_DECODE |-> (!port_read || 32'(port_sel_q) < CFG.ports) &&
+      (!pair_read || 32'(pair_sel_q) < PAIRS) && (!profile_read || 32'(profile_sel_q) < PROFILES) &&
+      (sel_q == SEL_WRED_WEIGHT || !profile_read || 32'(color_sel_q) < WRED_COLORS))
+  else $error("register read past the end of its table");
 
   bqt_adm_qcfg_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n) qcfg_valid |-> qcfg_slot)
