@@ -103,9 +103,14 @@ module bqt_regs_stats
   // Drop counters
   // ==========================================================================
 
-  logic [NUM_REASONS-1:0][COUNT32_W-1:0] drop_count_q;
-  logic                                  drop_hit;
-  logic [  REASON_IW-1:0]                drop_index;
+  logic [ NUM_REASONS-1:0][COUNT32_W-1:0] drop_count_q;
+  logic                                   drop_hit;
+  logic [   REASON_IW-1:0]                drop_index;
+
+  // Counters read by a reason index, zero past the last reason
+  logic [2**REASON_IW-1:0][COUNT32_W-1:0] drop_count_padded;
+
+  assign drop_count_padded = (2 ** REASON_IW * COUNT32_W)'(drop_count_q);
 
   assign drop_hit   = in_q.valid & !in_q.accepted & (in_q.reason >= DROP_INVALID_QUEUE) &
       (in_q.reason <= DROP_EXPRESS_SHARE);
@@ -115,7 +120,7 @@ module bqt_regs_stats
     if (!rst_n) begin
       drop_count_q <= '0;
     end else if (drop_hit) begin
-      drop_count_q[drop_index] <= drop_count_q[drop_index] + 1'b1;
+      drop_count_q[drop_index] <= drop_count_padded[drop_index] + 1'b1;
     end
   end
 
@@ -131,6 +136,15 @@ module bqt_regs_stats
 
   assign port_hit   = out_q.valid & (32'(out_q.port) < CFG.ports);
   assign port_index = PORT_IW'(out_q.port);
+
+  // Counters read by a port index, zero past the last port
+  logic [2**PORT_IW-1:0][COUNT32_W-1:0] port_frames_padded;
+  logic [2**PORT_IW-1:0][  BYTES_W-1:0] port_bytes_padded;
+  logic [2**PORT_IW-1:0][COUNT32_W-1:0] port_express_padded;
+
+  assign port_frames_padded  = (2 ** PORT_IW * COUNT32_W)'(port_frames_q);
+  assign port_bytes_padded   = (2 ** PORT_IW * BYTES_W)'(port_bytes_q);
+  assign port_express_padded = (2 ** PORT_IW * COUNT32_W)'(port_express_q);
 
   // The port's counts are read in the cycle of the event and written back in
   // the next one. Events come at most every other cycle, so a read never
@@ -156,9 +170,9 @@ module bqt_regs_stats
       port_update_index_q   <= port_index;
       port_update_length_q  <= out_q.length;
       port_update_express_q <= out_q.express;
-      port_frames_old_q     <= port_frames_q[port_index];
-      port_bytes_old_q      <= port_bytes_q[port_index];
-      port_express_old_q    <= port_express_q[port_index];
+      port_frames_old_q     <= port_frames_padded[port_index];
+      port_bytes_old_q      <= port_bytes_padded[port_index];
+      port_express_old_q    <= port_express_padded[port_index];
     end
   end
 
@@ -287,18 +301,18 @@ module bqt_regs_stats
                  32'(drop_reason) <= NUM_REASONS) begin
       mapped  = 1'b1;
       counter = 1'b1;
-      value   = drop_count_q[read_reason];
+      value   = drop_count_padded[read_reason];
     end else if (offset[15:9] == REG_PSTAT_BASE[15:9] && 32'(port_number) < CFG.ports &&
                  word <= PORT_LAST_WORD) begin
       mapped  = 1'b1;
       counter = 1'b1;
       unique case (low_word)
-        PORT_TX_FRAMES_LO: value = port_frames_q[read_port];
+        PORT_TX_FRAMES_LO: value = port_frames_padded[read_port];
         PORT_TX_BYTES_LO: begin
-          value      = port_bytes_q[read_port][31:0];
-          hold_value = CSR_DATA_W'(port_bytes_q[read_port][BYTES_W-1:32]);
+          value      = port_bytes_padded[read_port][31:0];
+          hold_value = CSR_DATA_W'(port_bytes_padded[read_port][BYTES_W-1:32]);
         end
-        PORT_EXPRESS_LO:   value = port_express_q[read_port];
+        PORT_EXPRESS_LO:   value = port_express_padded[read_port];
         default:           ;
       endcase
     end
