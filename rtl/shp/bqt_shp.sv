@@ -134,21 +134,31 @@ module bqt_shp
   // Settings in flops
   // ==========================================================================
 
-  logic [   PORTS-1:0][   KINDS-1:0][SHAPE_W-1:0] shape_q;
-  logic [   PORTS-1:0][   OVH_W-1:0]              overhead_q;
+  logic [PORTS-1:0][KINDS-1:0][SHAPE_W-1:0] shape_q;
+  logic [PORTS-1:0][OVH_W-1:0]              overhead_q;
+
+  // Read by a port index, zero past the last port
+  localparam int unsigned PORT_IDX_W = (PORTS > 1) ? $clog2(PORTS) : 1;
+  localparam int unsigned PORT_SLOTS = 2 ** PORT_IDX_W;
+
+  logic [PORT_SLOTS-1:0][KINDS-1:0][SHAPE_W-1:0] shape_padded;
+  logic [PORT_SLOTS-1:0][OVH_W-1:0]              overhead_padded;
+
+  assign shape_padded    = (PORT_SLOTS * KINDS * SHAPE_W)'(shape_q);
+  assign overhead_padded = (PORT_SLOTS * OVH_W)'(overhead_q);
 
   // ==========================================================================
   // Charge decode
   // ==========================================================================
 
-  logic                                           charge_valid;
-  logic                                           site_charge;
-  logic                                           service_charge;
-  logic [AMOUNT_W-1:0]                            charge_amount_q;
-  logic                                           port_charge_q;
-  logic [  PORT_W-1:0]                            port_charge_port_q;
-  logic                                           port_charge_cir_q;
-  logic [   PORTS-1:0][AMOUNT_W-1:0]              port_amount_q;
+  logic                              charge_valid;
+  logic                              site_charge;
+  logic                              service_charge;
+  logic [AMOUNT_W-1:0]               charge_amount_q;
+  logic                              port_charge_q;
+  logic [  PORT_W-1:0]               port_charge_port_q;
+  logic                              port_charge_cir_q;
+  logic [   PORTS-1:0][AMOUNT_W-1:0] port_amount_q;
 
   assign charge_valid   = charge.valid && init_done;
   assign site_charge    = charge_valid && int'(charge.site) < SITES;
@@ -156,7 +166,7 @@ module bqt_shp
 
   always_ff @(posedge clk) begin
     if (charge_valid) begin
-      charge_amount_q <= AMOUNT_W'(charge.length) + AMOUNT_W'(overhead_q[charge.port]);
+      charge_amount_q <= AMOUNT_W'(charge.length) + AMOUNT_W'(overhead_padded[PORT_IDX_W'(charge.port)]);
     end
   end
 
@@ -187,7 +197,10 @@ module bqt_shp
   // Port and express buckets
   // ==========================================================================
 
-  logic [PORTS-1:0][KINDS-1:0][INT_W-1:0] port_level;
+  logic [     PORTS-1:0][KINDS-1:0][INT_W-1:0] port_level;
+  logic [PORT_SLOTS-1:0][KINDS-1:0][INT_W-1:0] level_padded;
+
+  assign level_padded = (PORT_SLOTS * KINDS * INT_W)'(port_level);
 
   bqt_shp_port #(
       .CFG(CFG)
@@ -293,14 +306,14 @@ module bqt_shp
     setting    = '0;
     bucket     = '0;
     if (hit_overhead) begin
-      flop_rdata = CSR_DATA_W'(overhead_q[word_port[PORT_W-1:0]]);
+      flop_rdata = CSR_DATA_W'(overhead_padded[PORT_IDX_W'(word_port)]);
     end else if (hit_xcap || hit_node) begin
-      setting = hit_xcap ? shape_q[block_port[PORT_W-1:0]][XCAP] :
-                           shape_q[node_port_index][field[1]];
+      setting = hit_xcap ? shape_padded[PORT_IDX_W'(block_port)][XCAP] :
+                           shape_padded[PORT_IDX_W'(node_port_index)][field[1]];
       flop_rdata = field[0] ? CSR_DATA_W'(setting[BURST_W-1:0]) : setting[BURST_W+:RATE_W];
     end else begin
-      bucket = hit_xlevel ? port_level[block_port[PORT_W-1:0]][XCAP] :
-                            port_level[node_port_index][field[0]];
+      bucket = hit_xlevel ? level_padded[PORT_IDX_W'(block_port)][XCAP] :
+                            level_padded[PORT_IDX_W'(node_port_index)][field[0]];
       flop_rdata = CSR_DATA_W'($signed(bucket));
     end
   end

@@ -126,8 +126,6 @@ module bqt_shp_port
   // Every update is built for each mix of the two charges, and the valid
   // bits pick one at the end, to keep the port decode off the adders.
   localparam int unsigned OPTIONS = 4;
-  localparam int unsigned WITH_CHARGE = 1;
-  localparam int unsigned WITH_XCHARGE = 2;
 
   logic [KINDS-1:0] charge_kind;
   logic [KINDS-1:0] xcharge_kind;
@@ -139,8 +137,9 @@ module bqt_shp_port
   assign xcharge_kind[PIR]  = 1'b1;
   assign xcharge_kind[XCAP] = 1'b1;
 
-  function automatic int unsigned option(logic with_charge, logic with_xcharge);
-    return (with_charge ? WITH_CHARGE : 0) + (with_xcharge ? WITH_XCHARGE : 0);
+  // One bit for each charge, so that the index covers exactly the options
+  function automatic logic [1:0] option(logic with_charge, logic with_xcharge);
+    return {with_xcharge, with_charge};
   endfunction
 
   function automatic sum_t less_frames(sum_t value, frame_t first, frame_t second);
