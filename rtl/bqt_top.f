@@ -20,6 +20,7 @@ sched/bqt_sched_pick.sv
 sched/bqt_sched_tables.sv
 sched/bqt_sched_elig.sv
 sched/bqt_sched_port.sv
+sched/bqt_sched_owed.sv
 sched/bqt_sched_site.sv
 sched/bqt_sched_service.sv
 sched/bqt_sched_queue.sv

@@ -52,57 +52,35 @@ module bqt_sched_service
   // Services waiting out of turn
   // ==========================================================================
 
-  // A service with work and a negative PIR bucket that the excess pointer of
-  // its site passes over is owed a turn, up to two, which it may take ahead
-  // of the pointer. The marks are made a cycle after the commit, which is
-  // still before the next V1 of the port.
-  service_turn_t                    turn_q;
-  logic          [CFG.services-1:0] passed;
-  logic          [CFG.services-1:0] waiting;
-  logic          [CFG.services-1:0] spare;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      turn_q <= '0;
-    end else begin
-      turn_q <= service_turn;
-    end
-  end
+  // A waiting service may take its owed turn ahead of the excess pointer of
+  // its site
+  logic [CFG.services-1:0] has_work;
+  logic [CFG.services-1:0] waiting;
 
   always_comb begin
     for (int unsigned v = 0; v < CFG.services; v++) begin
-      logic after_from;
-      logic before_to;
-      after_from = SERVICE_W'(v) >= turn_q.from;
-      before_to  = SERVICE_W'(v) < turn_q.service;
-      passed[v]  = turn_q.pass && SERVICE_W'(v) >= turn_q.first && SERVICE_W'(v) <= turn_q.last &&
-          ((turn_q.service < turn_q.from) ? (after_from || before_to) :
-           (after_from && before_to)) &&
-          nonempty[v*SVC_QUEUES+:SVC_QUEUES] != '0 && !service_pir_ok[v];
+      has_work[v] = nonempty[v*SVC_QUEUES+:SVC_QUEUES] != '0;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      waiting <= '0;
-      spare   <= '0;
-    end else begin
-      for (int unsigned v = 0; v < CFG.services; v++) begin
-        if (passed[v]) begin
-          waiting[v] <= 1'b1;
-          spare[v]   <= waiting[v];
-        end else if (turn_q.service == SERVICE_W'(v)) begin
-          if (turn_q.empty) begin
-            waiting[v] <= 1'b0;
-            spare[v]   <= 1'b0;
-          end else if (turn_q.turn_end && turn_q.out_of_turn) begin
-            waiting[v] <= spare[v];
-            spare[v]   <= 1'b0;
-          end
-        end
-      end
-    end
-  end
+  bqt_sched_owed #(
+      .COUNT  (CFG.services),
+      .INDEX_W(SERVICE_W)
+  ) u_owed (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .mark       (service_turn.pass),
+      .mark_from  (service_turn.from),
+      .mark_first (service_turn.first),
+      .mark_last  (service_turn.last),
+      .child      (service_turn.service),
+      .turn_end   (service_turn.turn_end),
+      .out_of_turn(service_turn.out_of_turn),
+      .empty      (service_turn.empty),
+      .work       (has_work),
+      .pir_ok     (service_pir_ok),
+      .waiting    (waiting)
+  );
 
   // ==========================================================================
   // V1 eligible services of the site
@@ -350,15 +328,8 @@ module bqt_sched_service
                    nonempty_q[32'(service_read_index)*SVC_QUEUES+:SVC_QUEUES])
   else $error("queue vector of the picked service is not its own");
 
-  bqt_sched_service_spare_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) (spare & ~waiting) == '0)
-  else $error("service owed a second turn without the first");
-
   bqt_sched_service_cov_out_of_turn :
   cover property (@(posedge clk) disable iff (!rst_n) service_read && out_of_turn);
-
-  bqt_sched_service_cov_spare :
-  cover property (@(posedge clk) disable iff (!rst_n) (spare & waiting) != '0);
 
   bqt_sched_service_in_site_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -76,77 +76,34 @@ module bqt_sched_site
   // Sites waiting out of turn
   // ==========================================================================
 
-  // A site with work and a negative PIR bucket that the excess pointer passes
-  // over is owed a turn, up to two, which it may take ahead of the pointer.
-  // The marks are made a cycle after the commit, from registered indices,
-  // which is still before the next S1 of the port.
-  logic                 mark_valid;
-  logic [   SITE_W-1:0] mark_from;
-  logic [   SITE_W-1:0] mark_to;
-  logic [   SITE_W-1:0] mark_first;
-  logic [   SITE_W-1:0] mark_last;
-  logic                 drop_valid;
-  logic                 empty_valid;
-  logic [   SITE_W-1:0] turn_site;
-  logic [CFG.sites-1:0] passed;
+  // A waiting site may take its owed turn ahead of the excess pointer
+  logic [CFG.sites-1:0] has_work;
   logic [CFG.sites-1:0] waiting;
-  logic [CFG.sites-1:0] spare;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mark_valid  <= 1'b0;
-      mark_from   <= '0;
-      mark_to     <= '0;
-      mark_first  <= '0;
-      mark_last   <= '0;
-      drop_valid  <= 1'b0;
-      empty_valid <= 1'b0;
-      turn_site   <= '0;
-    end else begin
-      mark_valid  <= ptr_update.valid && ptr_update.excess_we;
-      mark_from   <= excess_padded[PIDX_W'(ptr_update.port)];
-      mark_to     <= ptr_update.site;
-      mark_first  <= first_padded[PIDX_W'(ptr_update.port)];
-      mark_last   <= last_padded[PIDX_W'(ptr_update.port)];
-      drop_valid  <= ptr_update.valid && ptr_update.turn_end && ptr_update.out_of_turn;
-      empty_valid <= ptr_update.valid && ptr_update.empty;
-      turn_site   <= ptr_update.site;
-    end
-  end
 
   always_comb begin
     for (int unsigned s = 0; s < CFG.sites; s++) begin
-      logic after_from;
-      logic before_to;
-      after_from = SITE_W'(s) >= mark_from;
-      before_to  = SITE_W'(s) < mark_to;
-      passed[s]  = mark_valid && SITE_W'(s) >= mark_first && SITE_W'(s) <= mark_last &&
-          ((mark_to < mark_from) ? (after_from || before_to) : (after_from && before_to)) &&
-          site_work[s] != '0 && !site_pir_ok[s];
+      has_work[s] = site_work[s] != '0;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      waiting <= '0;
-      spare   <= '0;
-    end else begin
-      for (int unsigned s = 0; s < CFG.sites; s++) begin
-        if (passed[s]) begin
-          waiting[s] <= 1'b1;
-          spare[s]   <= waiting[s];
-        end else if (turn_site == SITE_W'(s)) begin
-          if (empty_valid) begin
-            waiting[s] <= 1'b0;
-            spare[s]   <= 1'b0;
-          end else if (drop_valid) begin
-            waiting[s] <= spare[s];
-            spare[s]   <= 1'b0;
-          end
-        end
-      end
-    end
-  end
+  bqt_sched_owed #(
+      .COUNT  (CFG.sites),
+      .INDEX_W(SITE_W)
+  ) u_owed (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .mark       (ptr_update.valid && ptr_update.excess_we),
+      .mark_from  (excess_padded[PIDX_W'(ptr_update.port)]),
+      .mark_first (first_padded[PIDX_W'(ptr_update.port)]),
+      .mark_last  (last_padded[PIDX_W'(ptr_update.port)]),
+      .child      (ptr_update.site),
+      .turn_end   (ptr_update.valid && ptr_update.turn_end),
+      .out_of_turn(ptr_update.out_of_turn),
+      .empty      (ptr_update.valid && ptr_update.empty),
+      .work       (has_work),
+      .pir_ok     (site_pir_ok),
+      .waiting    (waiting)
+  );
 
   // ==========================================================================
   // S1 eligible sites of the port
@@ -270,15 +227,8 @@ module bqt_sched_site
                    site_read && out_of_turn |-> waiting_q[SIDX_W'(site_read_index)])
   else $error("site served out of turn without waiting");
 
-  bqt_sched_site_spare_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) (spare & ~waiting) == '0)
-  else $error("site owed a second turn without the first");
-
   bqt_sched_site_cov_out_of_turn :
   cover property (@(posedge clk) disable iff (!rst_n) site_read && out_of_turn);
-
-  bqt_sched_site_cov_spare :
-  cover property (@(posedge clk) disable iff (!rst_n) (spare & waiting) != '0);
 
   bqt_sched_site_pointer_port :
   assert property (@(posedge clk) disable iff (!rst_n)

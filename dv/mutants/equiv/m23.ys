@@ -14,7 +14,7 @@
 # bqt_sched, so their outputs are free and the same on both sides. The proof
 # runs at 2 ports, 4 sites and 16 services (CFG below).
 
-read_slang -D SYNTHESIS --keep-hierarchy -G CFG=320'h00000002000000040000001000000002000000080000000900000001000000020000000100000002 --top bqt_sched gold/common/bqt_pkg.sv gold/common/bqt_ram_1r1w.sv gold/sched/bqt_sched_pkg.sv gold/sched/bqt_sched_pick.sv gold/sched/bqt_sched_tables.sv gold/sched/bqt_sched_elig.sv gold/sched/bqt_sched_port.sv gold/sched/bqt_sched_site.sv gold/sched/bqt_sched_service.sv gold/sched/bqt_sched_queue.sv gold/sched/bqt_sched_commit.sv gold/sched/bqt_sched.sv
+read_slang -D SYNTHESIS --keep-hierarchy -G CFG=320'h00000002000000040000001000000002000000080000000900000001000000020000000100000002 --top bqt_sched gold/common/bqt_pkg.sv gold/common/bqt_ram_1r1w.sv gold/sched/bqt_sched_pkg.sv gold/sched/bqt_sched_pick.sv gold/sched/bqt_sched_tables.sv gold/sched/bqt_sched_elig.sv gold/sched/bqt_sched_port.sv gold/sched/bqt_sched_owed.sv gold/sched/bqt_sched_site.sv gold/sched/bqt_sched_service.sv gold/sched/bqt_sched_queue.sv gold/sched/bqt_sched_commit.sv gold/sched/bqt_sched.sv
 blackbox bqt_sched_tables* bqt_sched_elig* bqt_sched_port* bqt_sched_site* bqt_sched_service*
 hierarchy -top bqt_sched
 proc
@@ -35,7 +35,7 @@ cd ..
 rename bqt_sched gold
 design -stash gold
 
-read_slang -D SYNTHESIS --keep-hierarchy -G CFG=320'h00000002000000040000001000000002000000080000000900000001000000020000000100000002 --top bqt_sched rtl/common/bqt_pkg.sv rtl/common/bqt_ram_1r1w.sv rtl/sched/bqt_sched_pkg.sv rtl/sched/bqt_sched_pick.sv rtl/sched/bqt_sched_tables.sv rtl/sched/bqt_sched_elig.sv rtl/sched/bqt_sched_port.sv rtl/sched/bqt_sched_site.sv rtl/sched/bqt_sched_service.sv rtl/sched/bqt_sched_queue.sv rtl/sched/bqt_sched_commit.sv rtl/sched/bqt_sched.sv
+read_slang -D SYNTHESIS --keep-hierarchy -G CFG=320'h00000002000000040000001000000002000000080000000900000001000000020000000100000002 --top bqt_sched rtl/common/bqt_pkg.sv rtl/common/bqt_ram_1r1w.sv rtl/sched/bqt_sched_pkg.sv rtl/sched/bqt_sched_pick.sv rtl/sched/bqt_sched_tables.sv rtl/sched/bqt_sched_elig.sv rtl/sched/bqt_sched_port.sv rtl/sched/bqt_sched_owed.sv rtl/sched/bqt_sched_site.sv rtl/sched/bqt_sched_service.sv rtl/sched/bqt_sched_queue.sv rtl/sched/bqt_sched_commit.sv rtl/sched/bqt_sched.sv
 blackbox bqt_sched_tables* bqt_sched_elig* bqt_sched_port* bqt_sched_site* bqt_sched_service*
 hierarchy -top bqt_sched
 proc
