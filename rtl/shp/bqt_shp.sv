@@ -151,14 +151,13 @@ module bqt_shp
   // Charge decode
   // ==========================================================================
 
-  logic                              charge_valid;
-  logic                              site_charge;
-  logic                              service_charge;
-  logic [AMOUNT_W-1:0]               charge_amount_q;
-  logic                              port_charge_q;
-  logic [  PORT_W-1:0]               port_charge_port_q;
-  logic                              port_charge_cir_q;
-  logic [   PORTS-1:0][AMOUNT_W-1:0] port_amount_q;
+  logic                charge_valid;
+  logic                site_charge;
+  logic                service_charge;
+  logic [AMOUNT_W-1:0] charge_amount_q;
+  logic                port_charge_q;
+  logic [  PORT_W-1:0] port_charge_port_q;
+  logic                port_charge_cir_q;
 
   assign charge_valid   = charge.valid && init_done;
   assign site_charge    = charge_valid && int'(charge.site) < SITES;
@@ -170,11 +169,11 @@ module bqt_shp
     end
   end
 
-  // The port buckets take a charge a cycle after the commit, from registers
-  // that already hold the length plus each port's overhead, because the path
-  // from the scheduler's decision through their adders does not fit in one
-  // cycle. A port's next pick comes two cycles after its commit at the
-  // earliest, so its readiness still sees the charge.
+  // The port buckets take a charge a cycle after the commit, from the
+  // registered amount that already holds the length plus the charged port's
+  // overhead, because the path from the scheduler's decision through their
+  // adders does not fit in one cycle. A port's next pick comes two cycles
+  // after its commit at the earliest, so its readiness still sees the charge.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_charge_q <= 1'b0;
@@ -187,9 +186,6 @@ module bqt_shp
     if (charge_valid) begin
       port_charge_port_q <= charge.port;
       port_charge_cir_q  <= charge.port_committed;
-      for (int port = 0; port < PORTS; port++) begin
-        port_amount_q[port] <= AMOUNT_W'(charge.length) + AMOUNT_W'(overhead_q[port]);
-      end
     end
   end
 
@@ -212,7 +208,7 @@ module bqt_shp
       .refresh_next  (sweep_next[PORT_W-1:0]),
       .charge_valid  (port_charge_q),
       .charge_port   (port_charge_port_q),
-      .charge_amount (port_amount_q),
+      .charge_amount (charge_amount_q),
       .charge_cir    (port_charge_cir_q),
       .xcharge_valid (xcharge.valid && int'(xcharge.port) < PORTS),
       .xcharge_port  (xcharge.port),

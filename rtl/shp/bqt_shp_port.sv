@@ -25,13 +25,13 @@ module bqt_shp_port
     input logic [PORT_W-1:0] refresh_next,
 
     // Charges
-    input logic                            charge_valid,
-    input logic [PORT_W-1:0]               charge_port,
-    input logic [ PORTS-1:0][AMOUNT_W-1:0] charge_amount,
-    input logic                            charge_cir,
-    input logic                            xcharge_valid,
-    input logic [PORT_W-1:0]               xcharge_port,
-    input logic [ LEN_W-1:0]               xcharge_length,
+    input logic                charge_valid,
+    input logic [  PORT_W-1:0] charge_port,
+    input logic [AMOUNT_W-1:0] charge_amount,
+    input logic                charge_cir,
+    input logic                xcharge_valid,
+    input logic [  PORT_W-1:0] xcharge_port,
+    input logic [   LEN_W-1:0] xcharge_length,
 
     // Settings, bucket kinds CIR, PIR, express cap
     input logic [PORTS-1:0][KINDS-1:0][SHAPE_W-1:0] shape,
@@ -69,7 +69,7 @@ module bqt_shp_port
     return SUM_W'($signed(value));
   endfunction
 
-  // A scheduled charge arrives with the overhead of each port already added,
+  // A scheduled charge arrives with the overhead of its port already added,
   // an express charge as a length and the port's overhead
   typedef struct packed {
     logic [AMOUNT_W-1:0] length;
@@ -151,29 +151,28 @@ module bqt_shp_port
   // Stage A: fractional add and the sums less the charges
   // ==========================================================================
 
-  logic                                         a_valid;
-  logic [   PORTS-1:0]                          a_select;
-  logic                                         b_valid;
-  logic [  PORT_W-1:0]                          b_port;
-  logic [   PORTS-1:0]                          b_select;
-  logic [   KINDS-1:0][INC_HI_W-1:0]            b_inc_hi;
-  logic [   KINDS-1:0]                          b_carry;
-  logic [   KINDS-1:0][ BURST_W-1:0]            b_burst;
-  logic [   KINDS-1:0]                          b_nonzero;
-  logic [   KINDS-1:0][         1:0][SUM_W-1:0] b_plain;
-  logic [   KINDS-1:0][         1:0][SUM_W-1:0] b_room;
-  logic [   KINDS-1:0][   SUM_W-1:0]            b_floor;
-  logic [   KINDS-1:0][ SHAPE_W-1:0]            a_shape;
-  logic [   KINDS-1:0][   INT_W-1:0]            a_level;
-  logic [   KINDS-1:0][  FRAC_W-1:0]            a_frac_old;
-  logic [   OVH_W-1:0]                          a_overhead;
-  logic [AMOUNT_W-1:0]                          a_amount;
-  logic [   KINDS-1:0][INC_HI_W-1:0]            a_inc_hi;
-  logic [   KINDS-1:0]                          a_carry;
-  logic [   KINDS-1:0][  FRAC_W-1:0]            a_frac;
-  logic [   KINDS-1:0][         1:0][SUM_W-1:0] a_plain;
-  logic [   KINDS-1:0][         1:0][SUM_W-1:0] a_room;
-  logic [   KINDS-1:0][   SUM_W-1:0]            a_floor;
+  logic                                       a_valid;
+  logic [ PORTS-1:0]                          a_select;
+  logic                                       b_valid;
+  logic [PORT_W-1:0]                          b_port;
+  logic [ PORTS-1:0]                          b_select;
+  logic [ KINDS-1:0][INC_HI_W-1:0]            b_inc_hi;
+  logic [ KINDS-1:0]                          b_carry;
+  logic [ KINDS-1:0][ BURST_W-1:0]            b_burst;
+  logic [ KINDS-1:0]                          b_nonzero;
+  logic [ KINDS-1:0][         1:0][SUM_W-1:0] b_plain;
+  logic [ KINDS-1:0][         1:0][SUM_W-1:0] b_room;
+  logic [ KINDS-1:0][   SUM_W-1:0]            b_floor;
+  logic [ KINDS-1:0][ SHAPE_W-1:0]            a_shape;
+  logic [ KINDS-1:0][   INT_W-1:0]            a_level;
+  logic [ KINDS-1:0][  FRAC_W-1:0]            a_frac_old;
+  logic [ OVH_W-1:0]                          a_overhead;
+  logic [ KINDS-1:0][INC_HI_W-1:0]            a_inc_hi;
+  logic [ KINDS-1:0]                          a_carry;
+  logic [ KINDS-1:0][  FRAC_W-1:0]            a_frac;
+  logic [ KINDS-1:0][         1:0][SUM_W-1:0] a_plain;
+  logic [ KINDS-1:0][         1:0][SUM_W-1:0] a_room;
+  logic [ KINDS-1:0][   SUM_W-1:0]            a_floor;
 
   assign a_valid = refresh_valid && int'(refresh_port) < PORTS;
 
@@ -194,14 +193,12 @@ module bqt_shp_port
     a_level    = '0;
     a_frac_old = '0;
     a_overhead = '0;
-    a_amount   = '0;
     for (int port = 0; port < PORTS; port++) begin
       if (a_select[port]) begin
         a_shape |= shape[port];
         a_level |= int_q[port];
         a_frac_old |= frac_q[port];
         a_overhead |= overhead[port];
-        a_amount |= charge_amount[port];
       end
     end
   end
@@ -234,7 +231,7 @@ module bqt_shp_port
       step = sum_t'({1'b0, a_inc_hi[kind]});
       limit = sum_t'({1'b0, a_shape[kind][BURST_W-1:0]});
       for (int unsigned pick = 0; pick < OPTIONS; pick++) begin
-        first  = frame(pick[0], a_amount, '0);
+        first  = frame(pick[0], charge_amount, '0);
         second = frame(pick[1], AMOUNT_W'(xcharge_length), a_overhead);
         for (int carry_in = 0; carry_in < 2; carry_in++) begin
           plain[pick][carry_in] = less_frames(base + step + sum_t'(carry_in), first, second);
@@ -319,27 +316,24 @@ module bqt_shp_port
     return result;
   endfunction
 
-  logic [   OVH_W-1:0]            refresh_overhead;
-  logic [AMOUNT_W-1:0]            refresh_amount;
-  logic                           refresh_charge_valid;
-  logic                           refresh_xcharge_valid;
-  logic [   KINDS-1:0][INT_W-1:0] refresh_level;
-  logic [   KINDS-1:0]            refresh_ok;
-  logic [   KINDS-1:0]            refresh_clear;
+  logic [OVH_W-1:0]            refresh_overhead;
+  logic                        refresh_charge_valid;
+  logic                        refresh_xcharge_valid;
+  logic [KINDS-1:0][INT_W-1:0] refresh_level;
+  logic [KINDS-1:0]            refresh_ok;
+  logic [KINDS-1:0]            refresh_clear;
 
   // Charges of the refreshed port
   assign refresh_charge_valid  = charge_valid && charge_port == b_port;
   assign refresh_xcharge_valid = xcharge_valid && xcharge_port == b_port;
 
-  // Only a charge of b_port is taken here, so its amount and overhead are
-  // selected by the registered one-hot b_select and stay off the charge
-  // port's path.
+  // Only a charge of b_port is taken here, so the overhead of an express
+  // charge is selected by the registered one-hot b_select and stays off the
+  // charge port's path.
   always_comb begin
     refresh_overhead = '0;
-    refresh_amount   = '0;
     for (int port = 0; port < PORTS; port++) begin
       refresh_overhead |= b_select[port] ? overhead[port] : '0;
-      refresh_amount |= b_select[port] ? charge_amount[port] : '0;
     end
   end
 
@@ -361,7 +355,7 @@ module bqt_shp_port
           room,
           b_floor[kind],
           frame(
-            pick[0] && charge_kind[kind], refresh_amount, '0
+            pick[0] && charge_kind[kind], charge_amount, '0
           ),
           frame(
             pick[1] && xcharge_kind[kind], AMOUNT_W'(xcharge_length), refresh_overhead
@@ -399,7 +393,7 @@ module bqt_shp_port
           choice[pick] = charge_bucket(
             int_q[port][kind],
             frame(
-              pick[0], charge_amount[port], '0
+              pick[0], charge_amount, '0
             ),
             frame(
               pick[1], AMOUNT_W'(xcharge_length), overhead[port])
