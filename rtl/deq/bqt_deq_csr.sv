@@ -85,13 +85,22 @@ module bqt_deq_csr
   assign write_ctrl    = accept && csr_req.write && hit_ctrl;
   assign write_err     = accept && csr_req.write && hit_err;
 
+  // Read by a port index, zero past the last port
+  logic [2**PORT_INDEX_W-1:0]               enable_padded;
+  logic [2**PORT_INDEX_W-1:0][CREDIT_W-1:0] limit_padded;
+  logic [2**PORT_INDEX_W-1:0][CREDIT_W-1:0] credits_padded;
+
+  assign enable_padded  = (2 ** PORT_INDEX_W)'(enable);
+  assign limit_padded   = (2 ** PORT_INDEX_W * CREDIT_W)'(limit);
+  assign credits_padded = (2 ** PORT_INDEX_W * CREDIT_W)'(credits);
+
   always_comb begin
     read_data = '0;
     if (hit_ctrl) begin
-      read_data[ENABLE_BIT]          = enable[index];
-      read_data[LIMIT_LSB+:CREDIT_W] = limit[index];
+      read_data[ENABLE_BIT]          = enable_padded[index];
+      read_data[LIMIT_LSB+:CREDIT_W] = limit_padded[index];
     end else if (hit_credits) begin
-      read_data[CREDIT_W-1:0] = credits[index];
+      read_data[CREDIT_W-1:0] = credits_padded[index];
     end else if (hit_err) begin
       read_data[PORTS-1:0] = credit_err;
     end

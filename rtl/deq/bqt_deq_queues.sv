@@ -97,8 +97,32 @@ module bqt_deq_queues
   logic [SLOT_W-1:0]                                              desc_wr_slot;
   logic [SLOT_W-1:0]                                              desc_rd_slot;
 
-  assign desc_wr_slot = desc_wr_ptr[desc_port][desc.prio];
-  assign desc_rd_slot = desc_rd_ptr[pop_port][pop_prio];
+  // Read by a port number or slot, zero past the last port or slot
+  localparam int unsigned PORT_SLOTS = 2 ** PORT_INDEX_W;
+
+  logic [PORT_SLOTS-1:0][NUM_PRIOS-1:0][   SLOT_W-1:0]             desc_wr_padded;
+  logic [PORT_SLOTS-1:0][NUM_PRIOS-1:0][   SLOT_W-1:0]             desc_rd_padded;
+  logic [     PORTS-1:0][NUM_PRIOS-1:0][2**SLOT_W-1:0][CELL_W-1:0] desc_first_padded;
+  logic [     PORTS-1:0][NUM_PRIOS-1:0][2**SLOT_W-1:0]             desc_one_padded;
+
+  assign desc_wr_padded = (PORT_SLOTS * NUM_PRIOS * SLOT_W)'(desc_wr_ptr);
+  assign desc_rd_padded = (PORT_SLOTS * NUM_PRIOS * SLOT_W)'(desc_rd_ptr);
+
+  always_comb begin
+    desc_first_padded = '0;
+    desc_one_padded   = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      for (int k = 0; k < NUM_PRIOS; k++) begin
+        for (int slot = 0; slot < DESC_DEPTH; slot++) begin
+          desc_first_padded[p][k][slot] = desc_first_cell[p][k][slot];
+          desc_one_padded[p][k][slot]   = desc_one_cell[p][k][slot];
+        end
+      end
+    end
+  end
+
+  assign desc_wr_slot = desc_wr_padded[desc_port][desc.prio];
+  assign desc_rd_slot = desc_rd_padded[pop_port][pop_prio];
 
   always_ff @(posedge clk) begin
     if (desc.valid) begin
@@ -189,8 +213,8 @@ module bqt_deq_queues
           sched_prio[p]  = list_prio[p][j];
         end
       end
-      sched_packet[p] = desc_first_cell[p][sched_prio[p]][desc_rd_ptr[p][sched_prio[p]]];
-      sched_single[p] = desc_one_cell[p][sched_prio[p]][desc_rd_ptr[p][sched_prio[p]]];
+      sched_packet[p] = desc_first_padded[p][sched_prio[p]][desc_rd_ptr[p][sched_prio[p]]];
+      sched_single[p] = desc_one_padded[p][sched_prio[p]][desc_rd_ptr[p][sched_prio[p]]];
     end
   end
 
@@ -198,16 +222,36 @@ module bqt_deq_queues
   // Express descriptor FIFOs
   // ==========================================================================
 
-  logic [         PORTS-1:0][  EXPRESS_DEPTH-1:0][CELL_W-1:0] express_first_cell;
-  logic [         PORTS-1:0][  EXPRESS_DEPTH-1:0]             express_one_cell;
-  logic [         PORTS-1:0][ EXPRESS_SLOT_W-1:0]             express_wr_ptr;
-  logic [         PORTS-1:0][ EXPRESS_SLOT_W-1:0]             express_rd_ptr;
-  logic [         PORTS-1:0][EXPRESS_COUNT_W-1:0]             express_count;
-  logic [EXPRESS_SLOT_W-1:0]                                  express_wr_slot;
-  logic [EXPRESS_SLOT_W-1:0]                                  express_rd_slot;
+  logic [         PORTS-1:0][    EXPRESS_DEPTH-1:0][CELL_W-1:0] express_first_cell;
+  logic [         PORTS-1:0][    EXPRESS_DEPTH-1:0]             express_one_cell;
+  logic [         PORTS-1:0][   EXPRESS_SLOT_W-1:0]             express_wr_ptr;
+  logic [         PORTS-1:0][   EXPRESS_SLOT_W-1:0]             express_rd_ptr;
+  logic [         PORTS-1:0][  EXPRESS_COUNT_W-1:0]             express_count;
+  logic [EXPRESS_SLOT_W-1:0]                                    express_wr_slot;
+  logic [EXPRESS_SLOT_W-1:0]                                    express_rd_slot;
 
-  assign express_wr_slot = express_wr_ptr[xdesc_port];
-  assign express_rd_slot = express_rd_ptr[pop_port];
+  // Read by a port number or slot, zero past the last port or slot
+  logic [    PORT_SLOTS-1:0][   EXPRESS_SLOT_W-1:0]             express_wr_padded;
+  logic [    PORT_SLOTS-1:0][   EXPRESS_SLOT_W-1:0]             express_rd_padded;
+  logic [         PORTS-1:0][2**EXPRESS_SLOT_W-1:0][CELL_W-1:0] express_first_padded;
+  logic [         PORTS-1:0][2**EXPRESS_SLOT_W-1:0]             express_one_padded;
+
+  assign express_wr_padded = (PORT_SLOTS * EXPRESS_SLOT_W)'(express_wr_ptr);
+  assign express_rd_padded = (PORT_SLOTS * EXPRESS_SLOT_W)'(express_rd_ptr);
+
+  always_comb begin
+    express_first_padded = '0;
+    express_one_padded   = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      for (int slot = 0; slot < EXPRESS_DEPTH; slot++) begin
+        express_first_padded[p][slot] = express_first_cell[p][slot];
+        express_one_padded[p][slot]   = express_one_cell[p][slot];
+      end
+    end
+  end
+
+  assign express_wr_slot = express_wr_padded[xdesc_port];
+  assign express_rd_slot = express_rd_padded[pop_port];
 
   always_ff @(posedge clk) begin
     if (xdesc.valid) begin
@@ -241,8 +285,8 @@ module bqt_deq_queues
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       express_ready[p]  = express_count[p] != '0;
-      express_packet[p] = express_first_cell[p][express_rd_ptr[p]];
-      express_single[p] = express_one_cell[p][express_rd_ptr[p]];
+      express_packet[p] = express_first_padded[p][express_rd_ptr[p]];
+      express_single[p] = express_one_padded[p][express_rd_ptr[p]];
     end
   end
 

@@ -132,6 +132,19 @@ module bqt_deq_read
   bqt_attr_t [PORTS-1:0]              frame_attr;
   logic      [PORTS-1:0][   TS_W-1:0] frame_timestamp;
 
+  // Read by a port index, zero past the last port
+  localparam int unsigned PORT_SLOTS = 2 ** PORT_INDEX_W;
+
+  logic      [PORT_SLOTS-1:0][CELLS_W-1:0] cells_left_padded;
+  logic      [PORT_SLOTS-1:0][QUEUE_W-1:0] frame_queue_padded;
+  bqt_attr_t [PORT_SLOTS-1:0]              frame_attr_padded;
+  logic      [PORT_SLOTS-1:0][   TS_W-1:0] frame_timestamp_padded;
+
+  assign cells_left_padded      = (PORT_SLOTS * CELLS_W)'(cells_left);
+  assign frame_queue_padded     = (PORT_SLOTS * QUEUE_W)'(frame_queue);
+  assign frame_attr_padded      = (PORT_SLOTS * ATTR_W)'(frame_attr);
+  assign frame_timestamp_padded = (PORT_SLOTS * TS_W)'(frame_timestamp);
+
   // A start marks the frame active in the issue stage, and its cell count
   // arrives from the descriptor RAM one cycle later. The read spacing keeps
   // the port from being granted again before both are written.
@@ -149,7 +162,7 @@ module bqt_deq_read
           frame_active[s1.port]  <= !s1.last;
           frame_express[s1.port] <= s1.express;
         end else begin
-          cells_left[s1.port] <= cells_left[s1.port] - 1'b1;
+          cells_left[s1.port] <= cells_left_padded[s1.port] - 1'b1;
           if (s1.last) begin
             frame_active[s1.port] <= 1'b0;
           end
@@ -367,9 +380,9 @@ module bqt_deq_read
   logic      [  QID_W-1:0] beat_qid;
 
   always_comb begin
-    beat_attr           = s2.start ? head_attr : frame_attr[s2.port];
-    beat_queue          = s2.start ? head_queue : frame_queue[s2.port];
-    beat_timestamp      = s2.start ? head_timestamp : frame_timestamp[s2.port];
+    beat_attr           = s2.start ? head_attr : frame_attr_padded[s2.port];
+    beat_queue          = s2.start ? head_queue : frame_queue_padded[s2.port];
+    beat_timestamp      = s2.start ? head_timestamp : frame_timestamp_padded[s2.port];
     beat_length         = {beat_attr.cells - 1'b1, CELL_SHIFT'(0)} + LEN_W'(beat_attr.last_bytes);
     beat_qid            = s2.express ? EXPRESS_QID + QID_W'(s2.port) : QID_W'(beat_queue);
 
