@@ -39,9 +39,10 @@ known failure still runs in ``make test``, which counts it apart.
        admission's run from the decision register through the pair counts
        to the XOFF flops.
    * - Port charge reaches the readiness test with no spare cycle
-     - The shaper registers each scheduled charge before its port bucket
-       adders, so the port's PIR and CIR conformance shows the charge two
-       cycles after it is presented. The port's next pick, at the earliest
+     - The shaper registers each scheduled charge, as the length plus the
+       charged port's OVERHEAD, before its port bucket adders, so the port's
+       PIR and CIR conformance shows the charge two cycles after it is
+       presented. The port's next pick, at the earliest
        one cycle after the decision commits, still sees it, as section 6.3
        of the specification requires, but with no cycle to spare. A later
        commit in the scheduler would break this, and no test checks it
@@ -139,9 +140,10 @@ known failure still runs in ``make test``, which counts it apart.
        reasons in the table. The proofs of m23, m32 and m37 are whole-module
        equivalence scripts at a small configuration, because a proof cut at
        every register cannot follow the state those mutants change. The
-       scheduler's owed DWRR turns and decoded pointers and the shaper's
-       registered port charge, added after the latest draw, have not been
-       drawn. ``top_random_1``, the drawn test of every scheduler row, kills
+       scheduler's owed DWRR turns (now in ``bqt_sched_owed``) and decoded
+       pointers, the shaper's registered charge and the bounded array reads
+       of every unit, changed after the latest draw, have not been drawn.
+       ``top_random_1``, the drawn test of every scheduler row, kills
        only m20, and the others are caught by the tests of the catch rows.
    * - Port pick unit test holds its inputs still
      - ``unit_sched_port`` changes waiting counts, pause, work and credit
@@ -165,25 +167,22 @@ known failure still runs in ``make test``, which counts it apart.
        constraints, the sign-off script or its synthesis settings change. The
        flow's own scripts, the router and the platform files are not in that
        key, so a change there needs the unit's stamps removed by hand.
-   * - Equivalence of routed units under free unknown values
+   * - Routed units not yet proven with unknown values held
      - ``make pnr`` proves every routed unit equal to its RTL in two steps.
        The routed netlist is compared with the synthesized one register by
        register, and the synthesized netlist with the RTL after a four-clock
-       reset, with registers free and word-level cells read coarsely. At the
-       layout configuration the scheduler (eligibility bitmaps, a one-row
-       sweep RAM), admission (WRED profile fields) and the shaper (OVERHEAD,
-       shape and level reads) read past the end of arrays, where the RTL
-       gives an unknown value. Their proofs let such a value take any value,
-       so they do not cover what the netlist returns there. With every
-       unknown held to the RTL no answer came within 1,200 s. The dequeue and
-       shaper units are synthesized for layout keeping registers whose
-       power-up value outlasts the reset, and the dequeue proof takes paired
-       registers without a reset to power up alike. The register unit's
-       clock-crossing rule is checked only between the synthesized and
-       routed netlists. A strict register-by-register proof against the RTL
-       gave no answer on any unit tried. Synthesis of the full-size design
-       also warns of such reads in admission's WRED table and statistics
-       reads, which were not analysed.
+       reset, with registers free and word-level cells read coarsely. No unit
+       reads past the end of an array at the layout configuration or at full
+       size any more, so the second step holds every unknown value of the
+       reference to the RTL for every unit. ``make pnr`` has not yet been run
+       on this RTL, so the scheduler, admission and shaper proofs under that
+       setting are not yet shown. The dequeue and shaper units are synthesized
+       for layout keeping registers whose power-up value outlasts the reset,
+       and the dequeue proof takes paired registers without a reset to power
+       up alike. The register unit's clock-crossing rule is checked only
+       between the synthesized and routed netlists. A strict
+       register-by-register proof against the RTL gave no answer on any unit
+       tried.
    * - Full-size netlist simulation
      - The full-size synthesized netlist of the release RTL passes
        ``top_smoke_1``, ``top_resets_1``, ``top_admission_1``,

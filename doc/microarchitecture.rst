@@ -40,7 +40,7 @@ with the modules they contain.
      - ``u_sched``
      - ``bqt_sched_tables``, ``bqt_sched_elig``, ``bqt_sched_port``,
        ``bqt_sched_site``, ``bqt_sched_service``, ``bqt_sched_queue``,
-       ``bqt_sched_commit``, ``bqt_sched_pick``
+       ``bqt_sched_commit``, ``bqt_sched_pick``, ``bqt_sched_owed``
      - Four-level decision pipeline (section 3)
    * - ``bqt_shp``
      - ``u_shp``
@@ -180,7 +180,9 @@ The following table gives the timing of the shaper interface.
    * - ``charge``
      - sched to shp
      - Never in two consecutive cycles. The length excludes the per-frame
-       overhead, which shp adds from its own per-port register.
+       overhead, which shp adds from its own per-port register. One register
+       holds the length plus the charged port's overhead, and the port, site
+       and service buckets all take the charge from it.
    * - ``port_cir_ok``, ``port_pir_ok``
      - shp to sched
      - Flops. Reflect a charge presented in cycle *t* from *t* + 2 on, and
@@ -326,7 +328,9 @@ length, and C2 picks one by the charge. The pause therefore never reaches an
 adder.
 
 Each service and each site has a count of owed turns (section 6.3 of the
-specification), held in two flops as waiting and spare. The pick searches
+specification), held in two flops as waiting and spare. The site and service
+stages each keep their counts in an instance of ``bqt_sched_owed``, which
+differs between them only in the number of children and the index width. The pick searches
 three groups of candidates, committed, waiting and eligible children, and the
 last two from the excess pointer. A waiting pick that is not also the first
 eligible child from the pointer travels with the decision as out of turn, and
@@ -618,3 +622,10 @@ they are read.
 Flops hold the rest of the state, among them the egress FIFO of eight beats,
 the port and express cap buckets, the pool and pair counts, the port and drop
 statistics and every register that is not a table.
+
+No read leaves its array at any configuration. An array whose entry count is
+not a power of two is read through a copy padded with zeros to every value of
+its index, and a RAM wrapper whose depth is not a power of two reads the rows
+past its depth as zero and never writes them. Where only a decode or a
+configuration rule keeps an index below the entry count, an assertion checks
+it.
