@@ -55,16 +55,13 @@ BQT_EQUIV_DIR     ?= $(WORK_HOME)/equiv/$(DESIGN_NICKNAME)
 BQT_EQUIV_BUDGET  ?= 3600
 BQT_EQUIV_THREADS ?= 2
 
-# Keys of the second step for some units. Where the RTL reads past the end of
-# an array (SV-276 in the reference log) the value is x, and the netlist may
-# give any value there, so golden_x is dont_care, which the claim names. The
-# scheduler, admission and shaper units read so at the layout configuration.
-# Under unset_registers coupled, registers without a reset (flop RAM rows and
-# read data) that pair power up alike in both designs. The dequeue unit needs
-# it, with its own synthesis settings that keep every such register.
-BQT_EQUIV_DONT_CARE ?= sched adm shp
+# Keys of the second step for some units. Every unknown value of the
+# reference is held to the RTL (golden_x free), since no unit reads past the
+# end of an array (SV-276 in the reference log). Under unset_registers
+# coupled, registers without a reset (flop RAM rows and read data) that pair
+# power up alike in both designs. The dequeue unit needs it, with its own
+# synthesis settings that keep every such register.
 BQT_EQUIV_COUPLED   ?= deq
-BQT_GOLDEN_X         = $(if $(filter $(BQT_UNIT),$(BQT_EQUIV_DONT_CARE)),dont_care,free)
 BQT_UNSET            = $(if $(filter $(BQT_UNIT),$(BQT_EQUIV_COUPLED)),coupled)
 
 BQT_PARAMETER     = $(word 1,$(VERILOG_TOP_PARAMS))=$(word 2,$(VERILOG_TOP_PARAMS))
@@ -114,7 +111,7 @@ bqt-equiv:
 	   $(if $(BQT_HAS_PCLK),echo "control_rule: off";) \
 	   echo "reset: {rst_n: 0$(if $(BQT_HAS_PCLK),$(BQT_COMMA) presetn: 0)}"; \
 	   echo "reset_cycles: 4"; \
-	   echo "golden_x: $(BQT_GOLDEN_X)"; \
+	   echo "golden_x: free"; \
 	   $(if $(BQT_UNSET),echo "unset_registers: $(BQT_UNSET)";) \
 	   echo "coarse_cells: true"; \
 	   echo "hints: ['$(abspath $(BQT_NETLIST_DIR))/stages']"; \
