@@ -43,61 +43,44 @@ module bqt_sched_service
   localparam int unsigned GROUPS = (CFG.services + GROUP - 1) / GROUP;
   localparam int unsigned SHIFT = (GROUP > 1) ? $clog2(GROUP) : 0;
 
+  // Pause read by a port index, zero past the last port
+  logic [2**PIDX_W-1:0][NUM_PRIOS-1:0] pause_padded;
+
+  assign pause_padded = (2 ** PIDX_W * NUM_PRIOS)'(pfc_pause);
+
   // ==========================================================================
   // Services waiting out of turn
   // ==========================================================================
 
-  // A service with work and a negative PIR bucket that the excess pointer of
-  // its site passes over is owed a turn, up to two, which it may take ahead
-  // of the pointer. The marks are made a cycle after the commit, which is
-  // still before the next V1 of the port.
-  service_turn_t                    turn_q;
-  logic          [CFG.services-1:0] passed;
-  logic          [CFG.services-1:0] waiting;
-  logic          [CFG.services-1:0] spare;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      turn_q <= '0;
-    end else begin
-      turn_q <= service_turn;
-    end
-  end
+  // A waiting service may take its owed turn ahead of the excess pointer of
+  // its site
+  logic [CFG.services-1:0] has_work;
+  logic [CFG.services-1:0] waiting;
 
   always_comb begin
     for (int unsigned v = 0; v < CFG.services; v++) begin
-      logic after_from;
-      logic before_to;
-      after_from = SERVICE_W'(v) >= turn_q.from;
-      before_to  = SERVICE_W'(v) < turn_q.service;
-      passed[v]  = turn_q.pass && SERVICE_W'(v) >= turn_q.first && SERVICE_W'(v) <= turn_q.last &&
-          ((turn_q.service < turn_q.from) ? (after_from || before_to) :
-           (after_from && before_to)) &&
-          nonempty[v*SVC_QUEUES+:SVC_QUEUES] != '0 && !service_pir_ok[v];
+      has_work[v] = nonempty[v*SVC_QUEUES+:SVC_QUEUES] != '0;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      waiting <= '0;
-      spare   <= '0;
-    end else begin
-      for (int unsigned v = 0; v < CFG.services; v++) begin
-        if (passed[v]) begin
-          waiting[v] <= 1'b1;
-          spare[v]   <= waiting[v];
-        end else if (turn_q.service == SERVICE_W'(v)) begin
-          if (turn_q.empty) begin
-            waiting[v] <= 1'b0;
-            spare[v]   <= 1'b0;
-          end else if (turn_q.turn_end && turn_q.out_of_turn) begin
-            waiting[v] <= spare[v];
-            spare[v]   <= 1'b0;
-          end
-        end
-      end
-    end
-  end
+  bqt_sched_owed #(
+      .COUNT  (CFG.services),
+      .INDEX_W(SERVICE_W)
+  ) u_owed (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .mark       (service_turn.pass),
+      .mark_from  (service_turn.from),
+      .mark_first (service_turn.first),
+      .mark_last  (service_turn.last),
+      .child      (service_turn.service),
+      .turn_end   (service_turn.turn_end),
+      .out_of_turn(service_turn.out_of_turn),
+      .empty      (service_turn.empty),
+      .work       (has_work),
+      .pir_ok     (service_pir_ok),
+      .waiting    (waiting)
+  );
 
   // ==========================================================================
   // V1 eligible services of the site
@@ -154,7 +137,8 @@ module bqt_sched_service
     cfg        = site_valid ? site_cfg : '0;
     state      = site_valid ? site_state : '0;
     skip       = site_valid && !site_dec.committed && !deficit_positive(state.deficit);
-    queue_mask = prios_to_queues(~(pfc_pause[PIDX_W'(site_dec.port)] | site_dec.pause), prio_map);
+    queue_mask = prios_to_queues(~(pause_padded[PIDX_W'(site_dec.port)] | site_dec.pause),
+                                 prio_map);
     for (int unsigned v = 0; v < CFG.services; v++) begin
       eligible[v] = site_valid && in_range[v] && service_pir_ok[v] &&
           (nonempty[v*SVC_QUEUES+:SVC_QUEUES] & queue_mask) != '0;
@@ -344,15 +328,8 @@ module bqt_sched_service
                    nonempty_q[32'(service_read_index)*SVC_QUEUES+:SVC_QUEUES])
   else $error("queue vector of the picked service is not its own");
 
-  bqt_sched_service_spare_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) (spare & ~waiting) == '0)
-  else $error("service owed a second turn without the first");
-
   bqt_sched_service_cov_out_of_turn :
   cover property (@(posedge clk) disable iff (!rst_n) service_read && out_of_turn);
-
-  bqt_sched_service_cov_spare :
-  cover property (@(posedge clk) disable iff (!rst_n) (spare & waiting) != '0);
 
   bqt_sched_service_in_site_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -363,6 +340,11 @@ module bqt_sched_service
   bqt_sched_service_has_work :
   assert property (@(posedge clk) disable iff (!rst_n) service_read |-> eligible_q[VIDX_W'(service_read_index)])
   else $error("service picked without eligible work");
+
+  bqt_sched_service_port_exists :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   site_dec.valid |-> 32'(site_dec.port) < CFG.ports)
+  else $error("decision for a port that does not exist");
 `endif
 
 endmodule

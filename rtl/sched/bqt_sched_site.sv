@@ -43,6 +43,21 @@ module bqt_sched_site
   logic [CFG.ports-1:0][SITE_W-1:0] committed_ptr;
   logic [CFG.ports-1:0][SITE_W-1:0] excess_ptr;
 
+  // Port arrays read by a port index, zero past the last port
+  localparam int unsigned PORT_SLOTS = 2 ** PIDX_W;
+
+  logic [PORT_SLOTS-1:0][   SITE_W-1:0] first_padded;
+  logic [PORT_SLOTS-1:0][   SITE_W-1:0] last_padded;
+  logic [PORT_SLOTS-1:0][NUM_PRIOS-1:0] pause_padded;
+  logic [PORT_SLOTS-1:0][   SITE_W-1:0] committed_padded;
+  logic [PORT_SLOTS-1:0][   SITE_W-1:0] excess_padded;
+
+  assign first_padded     = (PORT_SLOTS * SITE_W)'(port_first);
+  assign last_padded      = (PORT_SLOTS * SITE_W)'(port_last);
+  assign pause_padded     = (PORT_SLOTS * NUM_PRIOS)'(pfc_pause);
+  assign committed_padded = (PORT_SLOTS * SITE_W)'(committed_ptr);
+  assign excess_padded    = (PORT_SLOTS * SITE_W)'(excess_ptr);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       committed_ptr <= '0;
@@ -61,77 +76,34 @@ module bqt_sched_site
   // Sites waiting out of turn
   // ==========================================================================
 
-  // A site with work and a negative PIR bucket that the excess pointer passes
-  // over is owed a turn, up to two, which it may take ahead of the pointer.
-  // The marks are made a cycle after the commit, from registered indices,
-  // which is still before the next S1 of the port.
-  logic                 mark_valid;
-  logic [   SITE_W-1:0] mark_from;
-  logic [   SITE_W-1:0] mark_to;
-  logic [   SITE_W-1:0] mark_first;
-  logic [   SITE_W-1:0] mark_last;
-  logic                 drop_valid;
-  logic                 empty_valid;
-  logic [   SITE_W-1:0] turn_site;
-  logic [CFG.sites-1:0] passed;
+  // A waiting site may take its owed turn ahead of the excess pointer
+  logic [CFG.sites-1:0] has_work;
   logic [CFG.sites-1:0] waiting;
-  logic [CFG.sites-1:0] spare;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mark_valid  <= 1'b0;
-      mark_from   <= '0;
-      mark_to     <= '0;
-      mark_first  <= '0;
-      mark_last   <= '0;
-      drop_valid  <= 1'b0;
-      empty_valid <= 1'b0;
-      turn_site   <= '0;
-    end else begin
-      mark_valid  <= ptr_update.valid && ptr_update.excess_we;
-      mark_from   <= excess_ptr[PIDX_W'(ptr_update.port)];
-      mark_to     <= ptr_update.site;
-      mark_first  <= port_first[PIDX_W'(ptr_update.port)];
-      mark_last   <= port_last[PIDX_W'(ptr_update.port)];
-      drop_valid  <= ptr_update.valid && ptr_update.turn_end && ptr_update.out_of_turn;
-      empty_valid <= ptr_update.valid && ptr_update.empty;
-      turn_site   <= ptr_update.site;
-    end
-  end
 
   always_comb begin
     for (int unsigned s = 0; s < CFG.sites; s++) begin
-      logic after_from;
-      logic before_to;
-      after_from = SITE_W'(s) >= mark_from;
-      before_to  = SITE_W'(s) < mark_to;
-      passed[s]  = mark_valid && SITE_W'(s) >= mark_first && SITE_W'(s) <= mark_last &&
-          ((mark_to < mark_from) ? (after_from || before_to) : (after_from && before_to)) &&
-          site_work[s] != '0 && !site_pir_ok[s];
+      has_work[s] = site_work[s] != '0;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      waiting <= '0;
-      spare   <= '0;
-    end else begin
-      for (int unsigned s = 0; s < CFG.sites; s++) begin
-        if (passed[s]) begin
-          waiting[s] <= 1'b1;
-          spare[s]   <= waiting[s];
-        end else if (turn_site == SITE_W'(s)) begin
-          if (empty_valid) begin
-            waiting[s] <= 1'b0;
-            spare[s]   <= 1'b0;
-          end else if (drop_valid) begin
-            waiting[s] <= spare[s];
-            spare[s]   <= 1'b0;
-          end
-        end
-      end
-    end
-  end
+  bqt_sched_owed #(
+      .COUNT  (CFG.sites),
+      .INDEX_W(SITE_W)
+  ) u_owed (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .mark       (ptr_update.valid && ptr_update.excess_we),
+      .mark_from  (excess_padded[PIDX_W'(ptr_update.port)]),
+      .mark_first (first_padded[PIDX_W'(ptr_update.port)]),
+      .mark_last  (last_padded[PIDX_W'(ptr_update.port)]),
+      .child      (ptr_update.site),
+      .turn_end   (ptr_update.valid && ptr_update.turn_end),
+      .out_of_turn(ptr_update.out_of_turn),
+      .empty      (ptr_update.valid && ptr_update.empty),
+      .work       (has_work),
+      .pir_ok     (site_pir_ok),
+      .waiting    (waiting)
+  );
 
   // ==========================================================================
   // S1 eligible sites of the port
@@ -146,9 +118,9 @@ module bqt_sched_site
 
   always_comb begin
     port_index = PIDX_W'(port_dec.port);
-    first      = port_first[port_index];
-    last       = port_last[port_index];
-    mask       = ~(pfc_pause[port_index] | port_dec.pause);
+    first      = first_padded[port_index];
+    last       = last_padded[port_index];
+    mask       = ~(pause_padded[port_index] | port_dec.pause);
     for (int unsigned s = 0; s < CFG.sites; s++) begin
       eligible[s] = SITE_W'(s) >= first && SITE_W'(s) <= last && site_pir_ok[s] &&
           (site_work[s] & mask) != '0;
@@ -192,8 +164,8 @@ module bqt_sched_site
       .committed      (committed),
       .eligible       (eligible),
       .waiting        (waiting),
-      .committed_ptr  (committed_ptr[port_index]),
-      .excess_ptr     (excess_ptr[port_index]),
+      .committed_ptr  (committed_padded[port_index]),
+      .excess_ptr     (excess_padded[port_index]),
       .data           ('0),
       .committed_found(committed_found),
       .committed_index(committed_index),
@@ -255,20 +227,18 @@ module bqt_sched_site
                    site_read && out_of_turn |-> waiting_q[SIDX_W'(site_read_index)])
   else $error("site served out of turn without waiting");
 
-  bqt_sched_site_spare_waiting :
-  assert property (@(posedge clk) disable iff (!rst_n) (spare & ~waiting) == '0)
-  else $error("site owed a second turn without the first");
-
   bqt_sched_site_cov_out_of_turn :
   cover property (@(posedge clk) disable iff (!rst_n) site_read && out_of_turn);
-
-  bqt_sched_site_cov_spare :
-  cover property (@(posedge clk) disable iff (!rst_n) (spare & waiting) != '0);
 
   bqt_sched_site_pointer_port :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ptr_update.valid |-> 32'(ptr_update.port) < CFG.ports)
   else $error("pointer update for a port that does not exist");
+
+  bqt_sched_site_port_exists :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   port_dec.valid |-> 32'(port_dec.port) < CFG.ports)
+  else $error("decision for a port that does not exist");
 `endif
 
 endmodule

@@ -134,21 +134,30 @@ module bqt_shp
   // Settings in flops
   // ==========================================================================
 
-  logic [   PORTS-1:0][   KINDS-1:0][SHAPE_W-1:0] shape_q;
-  logic [   PORTS-1:0][   OVH_W-1:0]              overhead_q;
+  logic [PORTS-1:0][KINDS-1:0][SHAPE_W-1:0] shape_q;
+  logic [PORTS-1:0][OVH_W-1:0]              overhead_q;
+
+  // Read by a port index, zero past the last port
+  localparam int unsigned PORT_IDX_W = (PORTS > 1) ? $clog2(PORTS) : 1;
+  localparam int unsigned PORT_SLOTS = 2 ** PORT_IDX_W;
+
+  logic [PORT_SLOTS-1:0][KINDS-1:0][SHAPE_W-1:0] shape_padded;
+  logic [PORT_SLOTS-1:0][OVH_W-1:0]              overhead_padded;
+
+  assign shape_padded    = (PORT_SLOTS * KINDS * SHAPE_W)'(shape_q);
+  assign overhead_padded = (PORT_SLOTS * OVH_W)'(overhead_q);
 
   // ==========================================================================
   // Charge decode
   // ==========================================================================
 
-  logic                                           charge_valid;
-  logic                                           site_charge;
-  logic                                           service_charge;
-  logic [AMOUNT_W-1:0]                            charge_amount_q;
-  logic                                           port_charge_q;
-  logic [  PORT_W-1:0]                            port_charge_port_q;
-  logic                                           port_charge_cir_q;
-  logic [   PORTS-1:0][AMOUNT_W-1:0]              port_amount_q;
+  logic                charge_valid;
+  logic                site_charge;
+  logic                service_charge;
+  logic [AMOUNT_W-1:0] charge_amount_q;
+  logic                port_charge_q;
+  logic [  PORT_W-1:0] port_charge_port_q;
+  logic                port_charge_cir_q;
 
   assign charge_valid   = charge.valid && init_done;
   assign site_charge    = charge_valid && int'(charge.site) < SITES;
@@ -156,15 +165,15 @@ module bqt_shp
 
   always_ff @(posedge clk) begin
     if (charge_valid) begin
-      charge_amount_q <= AMOUNT_W'(charge.length) + AMOUNT_W'(overhead_q[charge.port]);
+      charge_amount_q <= AMOUNT_W'(charge.length) + AMOUNT_W'(overhead_padded[PORT_IDX_W'(charge.port)]);
     end
   end
 
-  // The port buckets take a charge a cycle after the commit, from registers
-  // that already hold the length plus each port's overhead, because the path
-  // from the scheduler's decision through their adders does not fit in one
-  // cycle. A port's next pick comes two cycles after its commit at the
-  // earliest, so its readiness still sees the charge.
+  // The port buckets take a charge a cycle after the commit, from the
+  // registered amount that already holds the length plus the charged port's
+  // overhead, because the path from the scheduler's decision through their
+  // adders does not fit in one cycle. A port's next pick comes two cycles
+  // after its commit at the earliest, so its readiness still sees the charge.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_charge_q <= 1'b0;
@@ -177,9 +186,6 @@ module bqt_shp
     if (charge_valid) begin
       port_charge_port_q <= charge.port;
       port_charge_cir_q  <= charge.port_committed;
-      for (int port = 0; port < PORTS; port++) begin
-        port_amount_q[port] <= AMOUNT_W'(charge.length) + AMOUNT_W'(overhead_q[port]);
-      end
     end
   end
 
@@ -187,7 +193,10 @@ module bqt_shp
   // Port and express buckets
   // ==========================================================================
 
-  logic [PORTS-1:0][KINDS-1:0][INT_W-1:0] port_level;
+  logic [     PORTS-1:0][KINDS-1:0][INT_W-1:0] port_level;
+  logic [PORT_SLOTS-1:0][KINDS-1:0][INT_W-1:0] level_padded;
+
+  assign level_padded = (PORT_SLOTS * KINDS * INT_W)'(port_level);
 
   bqt_shp_port #(
       .CFG(CFG)
@@ -199,7 +208,7 @@ module bqt_shp
       .refresh_next  (sweep_next[PORT_W-1:0]),
       .charge_valid  (port_charge_q),
       .charge_port   (port_charge_port_q),
-      .charge_amount (port_amount_q),
+      .charge_amount (charge_amount_q),
       .charge_cir    (port_charge_cir_q),
       .xcharge_valid (xcharge.valid && int'(xcharge.port) < PORTS),
       .xcharge_port  (xcharge.port),
@@ -293,14 +302,14 @@ module bqt_shp
     setting    = '0;
     bucket     = '0;
     if (hit_overhead) begin
-      flop_rdata = CSR_DATA_W'(overhead_q[word_port[PORT_W-1:0]]);
+      flop_rdata = CSR_DATA_W'(overhead_padded[PORT_IDX_W'(word_port)]);
     end else if (hit_xcap || hit_node) begin
-      setting = hit_xcap ? shape_q[block_port[PORT_W-1:0]][XCAP] :
-                           shape_q[node_port_index][field[1]];
+      setting = hit_xcap ? shape_padded[PORT_IDX_W'(block_port)][XCAP] :
+                           shape_padded[PORT_IDX_W'(node_port_index)][field[1]];
       flop_rdata = field[0] ? CSR_DATA_W'(setting[BURST_W-1:0]) : setting[BURST_W+:RATE_W];
     end else begin
-      bucket = hit_xlevel ? port_level[block_port[PORT_W-1:0]][XCAP] :
-                            port_level[node_port_index][field[0]];
+      bucket = hit_xlevel ? level_padded[PORT_IDX_W'(block_port)][XCAP] :
+                            level_padded[PORT_IDX_W'(node_port_index)][field[0]];
       flop_rdata = CSR_DATA_W'($signed(bucket));
     end
   end
