@@ -140,7 +140,7 @@ CLS_LONG_NAMES := $(patsubst CLS_LONG_%,%,$(filter CLS_LONG_%,$(.VARIABLES)))
 RESULTS    := $(UNIT_NAMES:%=$(LOG)/unit_%.result) $(TOP_NAMES:%=$(LOG)/top_%.result) \
               $(CLS_NAMES:%=$(LOG)/top_cls_%.result)
 
-.PHONY: all ci lint lint-verilator lint-slang lint-cls frames-check frames-check-cls test long elab elab-cls clean
+.PHONY: all ci lint lint-verilator lint-slang lint-cls frames-check frames-check-cls test long elab elab-cls mutants-cls clean
 
 all: lint elab frames-check frames-check-cls test
 
@@ -151,8 +151,13 @@ ci:
 	$(MAKE) --no-print-directory elab
 	$(MAKE) --no-print-directory frames-check
 	$(MAKE) --no-print-directory frames-check-cls
+	$(MAKE) --no-print-directory model-cls-test
 	$(MAKE) --no-print-directory -k --output-sync=recurse FORMAL_JOBS= MUTANT_JOBS= COV_JOBS= \
-	  formal mutants coverage test
+	  formal mutants mutants-cls coverage test
+
+# The classifier's planted faults, from a table of their own
+mutants-cls:
+	@$(MAKE) --no-print-directory mutants MUTANT_TABLE=dv/cls/mutants/mutants.tsv MUTANT_DIR=$(BUILD)/mutants_cls
 
 # ============================================================================
 # Lint

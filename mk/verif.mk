@@ -86,8 +86,9 @@ COV_KNOWN_FAIL :=
 COV_FIRST     := top_pause_1 top_reset_domains_1 top_pause_toggle_1 top_line_rate_3 top_line_rate_4 \
                  top_line_rate_2 top_quantum_race_1 top_line_rate_6 top_line_rate_1 top_line_rate_5 \
                  top_pause_queued_1 top_shaping_1 top_dwrr_overdraft_1 top_lossless_1
-# The test lists may follow this file in the Makefile, so these expand late
-COV_ALL        = $(TOP_NAMES:%=top_%) $(UNIT_NAMES:%=unit_%)
+# The test lists may follow this file in the Makefile, so these expand late.
+# The classifier's coverage is not measured yet, so its unit tests stay out.
+COV_ALL        = $(TOP_NAMES:%=top_%) $(patsubst %,unit_%,$(filter-out cls_%,$(UNIT_NAMES)))
 COV_RESULTS    = $(foreach name,$(filter $(COV_ALL),$(COV_FIRST)) $(filter-out $(COV_FIRST),$(COV_ALL)),$(COV_DIR)/$(name).result)
 
 # Runs start as soon as their binary is built. A binary that fails to build
