@@ -11,8 +11,10 @@ VERIF_DEFAULT_GOAL := $(.DEFAULT_GOAL)
 
 # Command of a Makefile test by name (top_smoke_1, unit_qm), $(2) extra arguments
 top_args     = $(TOP_$(1:top_%=%))
+cls_args     = $(CLS_$(1:top_cls_%=%))
 unit_args    = $(UNIT_$(1:unit_%=%))
-test_command = $(if $(filter top_%,$(1)),$(call sim_top,$(word 1,$(call top_args,$(1))),$(word 2,$(call top_args,$(1))),$(wordlist 3,9,$(call top_args,$(1))) $(2)),$(call sim_unit,$(word 1,$(call unit_args,$(1))),$(word 2,$(call unit_args,$(1))),$(word 3,$(call unit_args,$(1))),$(wordlist 4,9,$(call unit_args,$(1))) $(2)))
+cls_command  = $(call sim_cls_top,$(word 1,$(call cls_args,$(1))),$(word 2,$(call cls_args,$(1))),$(wordlist 3,9,$(call cls_args,$(1))) $(2))
+test_command = $(if $(filter top_cls_%,$(1)),$(call cls_command,$(1),$(2)),$(if $(filter top_%,$(1)),$(call sim_top,$(word 1,$(call top_args,$(1))),$(word 2,$(call top_args,$(1))),$(wordlist 3,9,$(call top_args,$(1))) $(2)),$(call sim_unit,$(word 1,$(call unit_args,$(1))),$(word 2,$(call unit_args,$(1))),$(word 3,$(call unit_args,$(1))),$(wordlist 4,9,$(call unit_args,$(1))) $(2))))
 
 # Top-level tests pass only with the testbench's closing word in the log
 pass_word    = $(if $(filter top_%,$(1)),PASSED)

@@ -71,13 +71,16 @@ register that gates `bqt_adm` and `bqt_regs`.
 ## Use
 
 ```
-make lint         # Verilator -Wall and slang on the top level
-make elab         # synthesis reads the design: no latch, loop or bad driver
-make test         # unit and top-level tests in the simulator
+make lint         # Verilator -Wall and slang on both top levels
+make elab         # synthesis reads both designs: no latch, loop or bad driver
+make test         # unit and top-level tests of both blocks in the simulator
 make formal       # proofs of the allocator and the queue lists
 make mutants      # the planted faults of dv/mutants/mutants.tsv
+make mutants-cls  # the classifier's planted faults of dv/cls/mutants/mutants.tsv
+make model-cls-test  # self-test of the classifier's reference model
+make synth-cls    # full-size synthesis of the classifier at the slow corner
 make coverage     # line, branch and cover-point coverage with Verilator
-make ci           # lint, elab, frame check, then formal, mutants, coverage and test side by side (.ci/run)
+make ci           # lint, elab, frame checks, model self-test, then formal, mutants, coverage and test side by side (.ci/run)
 make long         # full-length line-rate, shaping, lossless, pause and topology runs
 make synth        # full-size synthesis at the slow corner
 make pnr          # synthesis, layout and equivalence of each unit at a small size
@@ -104,8 +107,8 @@ constraints in `syn/pnr/`.
 
 | Folder | Content |
 |---|---|
-| `rtl/` | The design, one folder per unit, with the file list `rtl/bqt_top.f` |
-| `dv/` | C reference model, top-level testbench, tests, unit testbenches, gate-level testbenches, macro models and mutant table |
+| `rtl/` | The design, one folder per unit, with the file list `rtl/bqt_top.f`, and the classifier in `rtl/cls/` with `rtl/bqt_cls_top.f` |
+| `dv/` | C reference model, top-level testbench, tests, unit testbenches, gate-level testbenches, macro models and mutant table, and the classifier's in `dv/cls/` |
 | `formal/` | Proofs at small sizes |
 | `doc/` | Interface specification, microarchitecture, test plan, design review, known issues |
 | `sw/` | Register header for software |
@@ -198,3 +201,81 @@ inside the shaper's bucket refresh.
 ## Known issues
 
 See the Bequia-TM Known Issues in `doc/`.
+
+## Classifier
+
+The classifier (`bqt_cls_top`, file list `rtl/bqt_cls_top.f`) is the first
+companion block. It sits between the router's ingress MACs and Bequia-TM's
+ingress, finds each frame's service, class and queue ID, detects PTP event
+messages, polices the frame through a class and a service two-rate
+three-color marker, and sends it unchanged with Bequia-TM's ingress `tuser`,
+or drops it. It is used alone, with its own specification (Classifier
+Interface Specification), register map (`sw/bqt_cls_regs.h`),
+microarchitecture, test plan, design review and known issues in `doc/`. It is
+not instantiated in `bqt_top`.
+
+The classifier is not yet released. Its ID register reports major 0, minor 1.
+
+```
+             +-----------+  hdr   +-------------+ parsed +--------------+ classified
+  s_axis --->|           |------->|bqt_cls_parse|------->|bqt_cls_lookup|-----------+
+             |bqt_cls_buf|        +-------------+        +--------------+           |
+             |           |                                  ^  csr                  v
+             |  frame    |<-- rd_req, frame_free --+        |                +--------------+
+             |  buffer   |--- rd_rsp ------------+ |        |                |bqt_cls_police|
+             +-----------+                       v |        |                +--------------+
+                  | now                       +--------------+  decision      |  ^   |  stats
+                  +-------------------------->|bqt_cls_egress|<---------------+  |   v
+                  (to bqt_cls_police)         +--------------+                +-------------+
+                                                     |                 APB -->|bqt_cls_regs |
+                                                     v                        +-------------+
+                                                  m_axis
+```
+
+Features:
+
+- One 512-bit AXI4-Stream in and one out, one beat each a cycle, one decision
+  a slot of two cycles, store and forward through a 256-beat frame buffer
+  with 128 frame records.
+- Parsing of the first 128 bytes: two tags of three TPIDs, IPv4 with options
+  and fragments, IPv6, MPLS, UDP and PTP over Ethernet, IPv4 and IPv6.
+- A 4,096-entry four-way flow table hashed by CRC-10 on port and VLAN keys,
+  1,024 services with trust modes and fallbacks, 16 CoS maps, per-port PFC
+  priority by PCP or DSCP.
+- 8,192 class and 1,024 service trTCMs with 256 profiles, exact elapsed-time
+  fills with 26 fraction bits, a one-slot update loop with a same-policer
+  bypass, and a sweep of one slot in 16.
+- Express queue IDs for PTP event types, per-port and per-service counters,
+  an APB4 slave on its own clock.
+
+The classifier's figures were measured by the make target named with each.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| 64-byte frames, one class and one service policer, and random policers, 200,000 cycles | 148.8 Mpps, no loss beyond the model's drops, `s_axis_tready` never holding back | 148.80 Mpps, no beat held back | `long` (`long_cls_rate_64`, `long_cls_rate_64_random`) |
+| 65, 1,518, 9,216 bytes and mixed sizes, 200,000 cycles | 100 Gb/s, never held back | 147.05 Mpps at 65 bytes, 100.00 Gb/s at 1,518, 100.05 Gb/s at 9,216, 99.99 Gb/s mixed; only the one-cycle pacing of a one-beat frame after a last beat (6 and 14 beats) | `long` (`long_cls_rate_65`, `long_cls_rate_1518`, `long_cls_rate_9216`, `long_cls_rate_mixed`, `long_cls_rate_mixed_random`) |
+| 9,216-byte frames among 64-byte frames at 100 Gb/s, 200,000 cycles | never held back | none held back | `long` (`long_cls_mixed_rate`) |
+| Last beat to SOP with egress ready | at most 32 cycles | 29 cycles over 334 frames with a clear path | `test` (`top_cls_latency_1`) |
+| First beat offered to SOP, egress ready | at most D = 305 cycles (specification) | 256 cycles | `test` (`top_cls_latency_1`) |
+| Green bytes over every 100 us window, policers of 100 Mb/s or more | at most CBS + CIR x T, and green plus yellow at most PBS + PIR x T, at each level | every window within its bound (closest 144,862 of 145,000 bytes) | `long` (`long_cls_policer_bounds`) |
+| Flow above PIR, 1 ms windows | CIR as green and PIR as green plus yellow within 1% | within 0.06% | `long` (`long_cls_policer_bounds`) |
+| Every kept frame's bytes, order and `tuser`, every drop and its reason, every counter | equal to the model | equal in every classifier test | `test` |
+| Combined run into Bequia-TM with a 4 us upstream response plus the classifier's delay | no lossless drop | none, headroom high-water at most 178 of 452 cells | `test` (`top_cls_combined_1`) |
+| Planted faults (deliberate test bugs in copies of the RTL) | each killed, proved equivalent or waived, at most two waived | 30 rows: 25 killed, 3 proved equivalent, 2 waived | `mutants-cls` |
+
+Cells, macros and worst slack per unit of the full-size classifier, from one
+`make synth-cls` run at the slow corner with ideal clocks and wires by
+fan-out. The layout estimate of the same run meets 2.777 ns with 80 ps to
+spare.
+
+| Unit | Cells | Macros | Area (um2, with macros) | Worst slack (ps) |
+|---|---|---|---|---|
+| bqt_cls_buf | 2,658 | 16 | 4,778 | +671 |
+| bqt_cls_parse | 3,007 | 0 | 444 | +1,465 |
+| bqt_cls_lookup | 22,897 | 27 | 11,032 | +957 |
+| bqt_cls_police | 27,274 | 151 | 45,808 | +374 |
+| bqt_cls_egress | 7,947 | 2 | 1,752 | +666 |
+| bqt_cls_regs | 26,087 | 30 | 12,466 | +190 |
+
+Not yet run for the classifier: line and branch coverage, cover points and
+layout. See the Classifier Known Issues.
