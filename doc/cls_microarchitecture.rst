@@ -1223,9 +1223,9 @@ already follows the decision within the budget of 4 cycles and a read ahead
 would need the write pointer of the buffer. From the acceptance of a last
 beat the SOP thus comes at most 1 + 3 + 9 + 14 + 3 = 30 cycles later.
 
-At full size and the slow corner the unit alone takes 7,945 cells (2,332
-flops) and two macros, with a worst setup slack of +1,031 ps at 2.777 ns, on
-the path from ``m_axis_tready`` to the enables of the output register.
+The unit's longest path runs from ``m_axis_tready`` to the enables of the
+output register. Its cells, macros and worst slack at full size, from ``make
+synth-cls``, are listed in the README.
 
 6.5 Assertions
 --------------
