@@ -6,13 +6,17 @@
 SIM          := poppy sim --timescale 1ps/1ps
 SYN          := gatesyn
 
+# A test simulates on one thread, because make runs a test on every core.
+# Poppy otherwise starts a thread per core in each run.
+SIM_THREADS  ?= 1
+
 # Top-level test: $(1) test name, $(2) seed, $(3) plusargs
-sim_top = $(SIM) -F rtl/bqt_top.f -F dv/macros/macros.f -F dv/tb/bqt_tb.f \
+sim_top = $(SIM) --threads $(SIM_THREADS) -F rtl/bqt_top.f -F dv/macros/macros.f -F dv/tb/bqt_tb.f \
           $(MODEL_C) --top bqt_tb --seed $(2) \
           --two-state=random:$(2) --two-state-module bqt_top +TEST=$(1) $(3)
 
 # Unit test: $(1) file list, $(2) top module, $(3) seed, $(4) parameters
-sim_unit = $(SIM) -f $(1) --top $(2) --seed $(3) $(4)
+sim_unit = $(SIM) --threads $(SIM_THREADS) -f $(1) --top $(2) --seed $(3) $(4)
 
 # Added to a test's arguments: compile without running, or end at the tenth error
 SIM_NO_RUN    := --lint-only
