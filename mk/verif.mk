@@ -67,10 +67,20 @@ COV_DIR       := $(BUILD)/verif/coverage
 COV_GOAL      := 90
 COV_JOBS      ?= $(shell nproc)
 COV_UNITS     := adm calloc cbuf common deq qm regs sched shp top
+# Verilator's gate pass is left out (-fno-gate), because it took about 320
+# of the 390 s of CPU of the top-level translation. It slows on the forked
+# wait for psel of the racing writes, which is copied into every call in the
+# one initial process of the tests. Coverage is counted before that pass,
+# and a run's coverage data came out the same without it.
 COV_VERILATOR := verilator --cc --exe --main --timing --assert -Wno-fatal --timescale 1ps/1ps \
-                 --coverage-line --coverage-user --prefix Vcov
-# Generated code that runs once is compiled unoptimized, the rest at COV_OPT
+                 --coverage-line --coverage-user --prefix Vcov -fno-gate
+# Generated code that runs once is compiled unoptimized, the rest at COV_OPT.
+# Most unit runs take seconds, so their binaries are compiled unoptimized,
+# which halves build and run together. The shaper's unit run would take
+# minutes that way, so it keeps COV_OPT.
 COV_OPT       := -O1
+COV_UNIT_OPT  := -O0
+COV_OPT_shp   := $(COV_OPT)
 # Errors do not stop a run, so a failing test still reaches its verdict and
 # writes its data
 COV_RUN_ARGS  := +verilator+rand+reset+2 +verilator+error+limit+1000000
@@ -125,8 +135,13 @@ $(COV_EXCLUDE): $(wildcard rtl/*/*.sv)
 	  inside && /^[[:space:]]*endfunction/ { printf "coverage_off -file \"*%s\" -lines %d-%d\n", FILENAME, start, FNR; inside = 0 }' \
 	  $^ >> $@
 
-# Compile the C++ of folder $(1) in the jobs of this make
-cov_compile = $(MAKE) --no-print-directory -C $(1) -f Vcov.mk OPT_FAST=$(COV_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(COV_OPT) \
+# Compile the C++ of folder $(1) at optimization $(3), in the jobs of this
+# make or in $(4) jobs of its own. The top-level build takes jobs of its own,
+# because every coverage run waits for it while the long tests and proofs
+# hold the jobs of make.
+COV_BUILD_JOBS ?= $(shell nproc)
+cov_compile = $(MAKE) --no-print-directory -C $(1) -f Vcov.mk $(if $(4),-j$(4)) \
+                OPT_FAST=$(3) OPT_SLOW=-O0 OPT_GLOBAL=$(3) \
                 $(notdir $(2)) >> $(1)/build.log 2>&1 || { tail -20 $(1)/build.log; false; }
 
 $(COV_TOP_BIN): $(COV_SOURCES) $(COV_EXCLUDE)
@@ -135,14 +150,14 @@ $(COV_TOP_BIN): $(COV_SOURCES) $(COV_EXCLUDE)
 	@$(COV_VERILATOR) --top-module bqt_tb -Mdir $(@D) -o $(@F) $(COV_EXCLUDE) \
 	  -F rtl/bqt_top.f -F dv/macros/macros.f -F dv/tb/bqt_tb.f $(MODEL_C:%=$(CURDIR)/%) rtl/bqt_lint.vlt \
 	  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; false; }
-	+@$(call cov_compile,$(@D),$@)
+	+@$(call cov_compile,$(@D),$@,$(COV_OPT),$(COV_BUILD_JOBS))
 
 $(COV_DIR)/unit_%/Vcov: $(COV_SOURCES) $(COV_EXCLUDE) $(wildcard dv/unit/*/*)
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@$(COV_VERILATOR) --top-module $(word 2,$(UNIT_$*)) -Mdir $(@D) -o $(@F) $(COV_EXCLUDE) \
 	  -f $(word 1,$(UNIT_$*)) $(wordlist 4,9,$(UNIT_$*)) rtl/bqt_lint.vlt \
 	  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; false; }
-	+@$(call cov_compile,$(@D),$@)
+	+@$(call cov_compile,$(@D),$@,$(or $(COV_OPT_$*),$(COV_UNIT_OPT)))
 
 # ============================================================================
 # Coverage runs
