@@ -95,18 +95,26 @@ LONG_NAMES := $(patsubst LONG_%,%,$(filter LONG_%,$(.VARIABLES)))
 TOP_NAMES  := $(patsubst TOP_%,%,$(filter TOP_%,$(.VARIABLES)))
 RESULTS    := $(UNIT_NAMES:%=$(LOG)/unit_%.result) $(TOP_NAMES:%=$(LOG)/top_%.result)
 
-.PHONY: all ci lint lint-verilator lint-slang frames-check test long elab clean
+.PHONY: all ci lint lint-verilator lint-slang frames-check test test-report long elab clean
 
 all: lint elab frames-check test
 
-# The proofs, mutants, tests and coverage run side by side in the jobs of
-# this make, and each prints its output whole when it ends
+# The proofs, mutants, tests and coverage run as one list of jobs in this
+# make, longest first (CI_RESULTS in mk/verif.mk), and their summaries follow
+# in a fixed order once every job has ended
 ci:
 	$(MAKE) --no-print-directory lint
 	$(MAKE) --no-print-directory elab
 	$(MAKE) --no-print-directory frames-check
-	$(MAKE) --no-print-directory -k --output-sync=recurse FORMAL_JOBS= MUTANT_JOBS= COV_JOBS= \
-	  formal mutants coverage test
+	@rm -rf $(FORMAL_DIR) $(LOG)/*.result $(MUTANT_RESULTS) $(COV_DIR)/*.result $(COV_DIR)/*.dat
+	@mkdir -p $(FORMAL_DIR) $(LOG)
+	@echo "ci: $(words $(CI_RESULTS)) jobs of proofs, mutants, coverage and tests"
+	@$(MAKE) --no-print-directory -k --output-sync=target $(CI_RESULTS) || true
+	@status=0; \
+	 for report in formal-report mutants-report coverage-report test-report; do \
+	   $(MAKE) --no-print-directory $$report || status=1; \
+	 done; \
+	 exit $$status
 
 # ============================================================================
 # Lint
@@ -125,13 +133,17 @@ lint-slang:
 # Tests
 # ============================================================================
 
-# Each result file holds pass or fail, and the summary counts them
+# Each result file holds pass or fail and the seconds of the run, and the
+# summary counts them
 test:
 	@mkdir -p $(LOG) && rm -f $(LOG)/*.result
 	@$(MAKE) --no-print-directory -k $(RESULTS) || true
+	@$(MAKE) --no-print-directory test-report
+
+test-report:
 	@pass=0; fail=0; known=0; \
 	 for r in $(RESULTS); do \
-	   name=$$(basename $$r .result); state=$$(cat $$r 2>/dev/null || echo missing); \
+	   name=$$(basename $$r .result); state=$$(awk '{ print $$1 }' $$r 2>/dev/null); state=$${state:-missing}; \
 	   if [ "$$state" = pass ]; then pass=$$((pass + 1)); \
 	   elif [[ " $(KNOWN_FAIL) " == *" $$name "* ]]; then known=$$((known + 1)); state="$$state (known issue)"; \
 	   else fail=$$((fail + 1)); fi; \
@@ -141,15 +153,19 @@ test:
 	 echo "$$pass passed, $$fail failed"; \
 	 test $$fail -eq 0
 
+# Verdict and seconds of a run: $(1) command, $(2) log, $(3) closing word
+# the log must hold, if any
+test_run = start=$$(date +%s); \
+           if $(1) > $(2) 2>&1 $(if $(3),&& grep -q "$(3)" $(2)); then state=pass; else state=fail; fi; \
+           echo "$$state $$(($$(date +%s) - start))"
+
 $(LOG)/unit_%.result:
 	@mkdir -p $(LOG)
-	@if $(call sim_unit,$(word 1,$(UNIT_$*)),$(word 2,$(UNIT_$*)),$(word 3,$(UNIT_$*)),$(wordlist 4,9,$(UNIT_$*))) \
-	    > $(LOG)/unit_$*.log 2>&1; then echo pass; else echo fail; fi > $@
+	@$(call test_run,$(call sim_unit,$(word 1,$(UNIT_$*)),$(word 2,$(UNIT_$*)),$(word 3,$(UNIT_$*)),$(wordlist 4,9,$(UNIT_$*))),$(LOG)/unit_$*.log) > $@
 
 $(LOG)/top_%.result:
 	@mkdir -p $(LOG)
-	@if $(call sim_top,$(word 1,$(TOP_$*)),$(word 2,$(TOP_$*)),$(wordlist 3,9,$(TOP_$*))) \
-	    > $(LOG)/top_$*.log 2>&1 && grep -q "PASSED" $(LOG)/top_$*.log; then echo pass; else echo fail; fi > $@
+	@$(call test_run,$(call sim_top,$(word 1,$(TOP_$*)),$(word 2,$(TOP_$*)),$(wordlist 3,9,$(TOP_$*))),$(LOG)/top_$*.log,PASSED) > $@
 
 # The committed frame library must be what its generator writes
 frames-check:

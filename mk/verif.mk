@@ -3,7 +3,7 @@
 # Mutant, coverage and formal proof targets
 # ============================================================================
 
-.PHONY: mutants coverage coverage-report formal
+.PHONY: mutants mutants-report coverage coverage-report formal formal-report
 
 # The Makefile keeps its own default goal. A job count left empty (X_JOBS=)
 # takes the jobs of the calling make.
@@ -39,20 +39,27 @@ MUTANT_TESTS   := $(sort $(foreach id,$(MUTANT_IDS),$(MUTANT_TEST_$(id))))
 MUTANT_RESULTS := $(MUTANT_TESTS:%=$(MUTANT_DIR)/base_%/result) $(MUTANT_IDS:%=$(MUTANT_DIR)/%/result)
 
 # A folder is a mutant (m05), a mutant against another test (m05@top_stats_1)
-# or a baseline, which runs a test in a clean copy, so a test that already
-# fails kills nothing
-mutant_id      = $(if $(filter base_%,$(1)),,$(firstword $(subst @, ,$(1))))
-mutant_test    = $(if $(filter base_%,$(1)),$(1:base_%=%),$(if $(findstring @,$(1)),$(lastword $(subst @, ,$(1))),$(MUTANT_TEST_$(1))))
+# or a baseline. A baseline is the result of the test in make test, on the
+# same design, so a test that already fails kills nothing.
+mutant_id      = $(firstword $(subst @, ,$(1)))
+mutant_test    = $(if $(findstring @,$(1)),$(lastword $(subst @, ,$(1))),$(MUTANT_TEST_$(1)))
 
 mutants:
-	@rm -f $(MUTANT_RESULTS)
+	@rm -f $(MUTANT_RESULTS) $(MUTANT_TESTS:%=$(LOG)/%.result)
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(if $(MUTANT_JOBS),-j$(MUTANT_JOBS)) $(MUTANT_RESULTS) || true
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) mutants-report
+
+mutants-report:
 	@$(PYTHON) dv/mutants/summary.py --table $(MUTANT_TABLE) --dir $(MUTANT_DIR)
+
+$(MUTANT_TESTS:%=$(MUTANT_DIR)/base_%/result): $(MUTANT_DIR)/base_%/result: $(LOG)/%.result
+	@mkdir -p $(@D) && cp $< $@
+	@echo "base_$* $*: $$(cat $@)"
 
 # The test ends at its tenth error, which only shortens a failing run. A
 # survivor with a proof row is then checked by its proof.
 $(MUTANT_DIR)/%/result:
-	@$(PYTHON) dv/mutants/plant.py --table $(MUTANT_TABLE) --dir $(@D) $(if $(call mutant_id,$*),--id $(call mutant_id,$*)); \
+	@$(PYTHON) dv/mutants/plant.py --table $(MUTANT_TABLE) --dir $(@D) --id $(call mutant_id,$*); \
 	 dv/mutants/run.sh $(@D) $(MUTANT_TIMEOUT) '$(call pass_word,$(call mutant_test,$*))' '$(SIM_FAIL_LINE)' \
 	   '$(call test_command,$(call mutant_test,$*),$(SIM_NO_RUN))' \
 	   '$(call test_command,$(call mutant_test,$*),$(SIM_FAIL_FAST))' \
@@ -239,24 +246,29 @@ FORMAL_TIMEOUT ?= 1800
 FORMAL_TOOLS   := sby yosys yosys-abc yices-smt2
 
 # One result per task, named <sby file>@<task>. A missing proof tool, a task
-# list that cannot be read or a task without a result fails the target.
+# list that cannot be read or a task without a result fails the report.
+FORMAL_RESULTS = $(foreach file,$(FORMAL_FILES),$(foreach task,$(shell sby --dumptasks $(file) 2> /dev/null),\
+                   $(FORMAL_DIR)/$(basename $(notdir $(file)))@$(task).result))
+
 formal:
+	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(if $(FORMAL_JOBS),-j$(FORMAL_JOBS)) $(FORMAL_RESULTS) || true
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-report
+
+formal-report:
 	@for tool in $(FORMAL_TOOLS); do \
 	   command -v $$tool > /dev/null || { echo "formal: $$tool is not installed"; exit 1; }; \
 	 done
-	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
-	@tasks=""; \
+	@expected=0; \
 	 for file in $(FORMAL_FILES); do \
 	   names=$$(sby --dumptasks $$file) && [ -n "$$names" ] || { echo "formal: no tasks in $$file"; exit 1; }; \
-	   for task in $$names; do tasks="$$tasks $(FORMAL_DIR)/$$(basename $$file .sby)@$$task.result"; done; \
+	   expected=$$((expected + $$(echo $$names | wc -w))); \
 	 done; \
-	 [ -n "$$tasks" ] || { echo "formal: no proof files"; exit 1; }; \
-	 echo $$tasks | wc -w > $(FORMAL_DIR)/expected; \
-	 $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(if $(FORMAL_JOBS),-j$(FORMAL_JOBS)) $$tasks || true
-	@printf '%-24s %-6s %-10s %-8s %s\n' proof mode bound status seconds
-	@cat $(FORMAL_DIR)/*.result
-	@ran=$$(cat $(FORMAL_DIR)/*.result | wc -l); expected=$$(cat $(FORMAL_DIR)/expected); \
-	 bad=$$(awk '$$4 != "PASS"' $(FORMAL_DIR)/*.result | wc -l); \
+	 [ $$expected -gt 0 ] || { echo "formal: no proof files"; exit 1; }; \
+	 printf '%-24s %-6s %-10s %-8s %s\n' proof mode bound status seconds; \
+	 cat $(FORMAL_DIR)/*.result 2> /dev/null; \
+	 ran=$$(cat $(FORMAL_DIR)/*.result 2> /dev/null | wc -l); \
+	 bad=$$(cat $(FORMAL_DIR)/*.result 2> /dev/null | awk '$$4 != "PASS"' | wc -l); \
 	 echo "formal: $$ran of $$expected tasks ran, $$bad not passed"; \
 	 test $$bad -eq 0 && test $$ran -eq $$expected
 
@@ -265,6 +277,7 @@ formal:
 # through -d, because with --prefix the tasks of one file share a status
 # database, which a parallel task deletes and rewrites while another is open.
 $(FORMAL_DIR)/%.result:
+	@mkdir -p $(FORMAL_DIR)
 	@name=$(word 1,$(subst @, ,$*)); task=$(word 2,$(subst @, ,$*)); \
 	 file=$(wildcard formal/*/$(word 1,$(subst @, ,$*)).sby); \
 	 bound=$$(sby --dumpcfg $$file $$task | awk '/^\[/ { section = $$1; next } \
@@ -280,5 +293,27 @@ $(FORMAL_DIR)/%.result:
 	 [ $$status -eq 124 ] && verdict=TIMEOUT; \
 	 [ $$status -ne 0 ] && [ "$$verdict" = PASS ] && verdict=ERROR; \
 	 printf '%-24s %-6s %-10s %-8s %s\n' $$name:$$task $$bound $${verdict:-ERROR} $$(($$(date +%s) - start)) > $@
+
+# ============================================================================
+# Order of the jobs of make ci
+# ============================================================================
+
+# The longest jobs start first, so that the short ones fill the cores at the
+# end. The order follows a timed run of make ci. The top-level coverage build
+# leads, because every coverage run waits for it. Jobs not named here follow.
+CI_FIRST   = $(COV_TOP_BIN) $(FORMAL_DIR)/bqt_qm@view.result $(FORMAL_DIR)/bqt_qm@view2.result \
+             $(LOG)/top_line_rate_1.result $(COV_DIR)/top_pause_1.result $(COV_DIR)/top_reset_domains_1.result \
+             $(LOG)/top_reset_domains_1.result $(LOG)/top_line_rate_3.result $(LOG)/top_line_rate_6.result \
+             $(LOG)/top_line_rate_5.result $(COV_DIR)/top_pause_toggle_1.result $(COV_DIR)/top_line_rate_3.result \
+             $(MUTANT_DIR)/m42/result $(MUTANT_DIR)/m31/result $(MUTANT_DIR)/m28/result \
+             $(FORMAL_DIR)/bqt_qm@order.result $(COV_DIR)/top_line_rate_4.result $(COV_DIR)/top_line_rate_2.result \
+             $(LOG)/top_shaping_1.result $(LOG)/top_quantum_race_1.result $(LOG)/top_prio_map_race_1.result \
+             $(LOG)/top_reg_races_1.result $(LOG)/top_pause_1.result $(COV_DIR)/top_line_rate_6.result \
+             $(LOG)/top_lossless_1.result $(LOG)/top_line_rate_2.result $(COV_DIR)/top_quantum_race_1.result \
+             $(COV_DIR)/top_line_rate_5.result $(COV_DIR)/top_line_rate_1.result $(LOG)/top_dwrr_overdraft_1.result \
+             $(LOG)/top_line_rate_4.result $(COV_DIR)/top_pause_queued_1.result $(COV_DIR)/top_shaping_1.result \
+             $(LOG)/top_ingress_rate_1.result
+CI_ALL     = $(COV_TOP_BIN) $(FORMAL_RESULTS) $(COV_RESULTS) $(MUTANT_RESULTS) $(RESULTS)
+CI_RESULTS = $(filter $(CI_ALL),$(CI_FIRST)) $(filter-out $(CI_FIRST),$(CI_ALL))
 
 .DEFAULT_GOAL := $(VERIF_DEFAULT_GOAL)

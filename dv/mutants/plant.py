@@ -49,7 +49,7 @@ def main():
     parser = argparse.ArgumentParser(description="Copy rtl/ and plant one mutant in the copy")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--dir", required=True, help="folder of the copy")
-    parser.add_argument("--id", help="mutant to plant; the copy stays clean without it")
+    parser.add_argument("--id", required=True, help="mutant to plant")
     arguments = parser.parse_args()
 
     root = os.getcwd()
@@ -64,8 +64,6 @@ def main():
     # The copy holds its own rtl/, and dv/ points back to the testbenches
     shutil.copytree(os.path.join(root, "rtl"), os.path.join(arguments.dir, "rtl"))
     os.symlink(os.path.join(root, "dv"), os.path.join(arguments.dir, "dv"))
-    if not arguments.id:
-        return 0
 
     # An equivalence proof compares against a clean copy of the same moment
     shutil.copytree(os.path.join(arguments.dir, "rtl"), os.path.join(arguments.dir, "gold"))
