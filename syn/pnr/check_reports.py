@@ -4,214 +4,117 @@
 # Reads the layout flow's reports of each unit
 # ============================================================================
 
-"""Checks every laid-out unit for routing, DRC, port delays and timing at each corner.
-
-Exits 1 when a report is missing, a section is missing, a line cannot be
-parsed, or a target is missed.
-"""
-
 import argparse
 import json
 import re
 import sys
 from pathlib import Path
 
-PLATFORM = "asap7"
-VARIANT = "base"
 CORNERS = ("WC", "BC")
 DELAYS = ("max", "min")
-
-# Metrics of the final report that the table needs
-METRICS = (
-    "finish__design__instance__count__stdcell",
-    "finish__design__instance__count__macros",
-    "finish__design__instance__count__class:tap_cell",
-    "finish__design__instance__area__stdcell",
-    "finish__design__instance__area__macros",
-    "finish__design__core__area",
-)
-
-# Cells of the netlist as it enters the floorplan, before any repair
-FLOORPLAN_METRICS = (
-    "floorplan__design__instance__count__stdcell",
-)
 
 
 class ReportError(Exception):
     pass
 
 
-def read_text(path):
+def read(path):
     if not path.is_file():
         raise ReportError(f"missing report {path}")
     return path.read_text(errors="replace")
 
 
+def lines(path):
+    """Numbered lines of a report that are not blank."""
+    return [(f"{path}:{number}", line.strip()) for number, line in enumerate(read(path).splitlines(), 1) if line.strip()]
+
+
+def unparsed(where, text):
+    return ReportError(f"{where}: unparsed line '{text}'")
+
+
 # ============================================================================
-# Timing and wiring
+# Reports
 # ============================================================================
 
-def read_signoff(path):
-    """Returns {(delay, corner): {group: slack}} and the wiring counts."""
-    timing = {}
-    wiring = {}
-    section = None
-    ended = False
-    for number, line in enumerate(read_text(path).splitlines(), 1):
-        text = line.strip()
-        where = f"{path}:{number}"
+def signoff(path):
+    """Worst slack by (delay, corner) and group, and the wiring counts, of the signoff report."""
+    timing, wiring, section, ended = {}, {}, None, False
+    for where, text in lines(path):
         if ended:
             raise ReportError(f"{where}: text after the end: '{text}'")
-        if not text or re.fullmatch(r"-+", text) or re.fullmatch(r"Group\s+Slack", text):
-            continue
-        if re.fullmatch(r"design \S+", text):
-            continue
-        match = re.fullmatch(r"section (max|min) (\S+)", text)
-        if match:
-            section = (match.group(1), match.group(2))
+        match = re.fullmatch(r"section (max|min) (\S+)|section (wiring)|(nets|unrouted) (\d+)|"
+                             r"(\S+(?: \S+)*)\s+(-?\d+(?:\.\d+)?)|(end)|design \S+|-+|Group\s+Slack", text)
+        if not match or (match[4] and section != "wiring") or (match[6] and not isinstance(section, tuple)):
+            raise unparsed(where, text)
+        if match[1]:
+            section = (match[1], match[2])
             timing[section] = {}
-            continue
-        if text == "section wiring":
+        elif match[3]:
             section = "wiring"
-            continue
-        if text == "end":
-            ended = True
-            continue
-        match = re.fullmatch(r"(nets|unrouted) (\d+)", text)
-        if match and section == "wiring":
-            wiring[match.group(1)] = int(match.group(2))
-            continue
-        # Group names can hold a space, as "path delay" does
-        match = re.fullmatch(r"(\S+(?: \S+)*)\s+(-?\d+(?:\.\d+)?)", text)
-        if match and isinstance(section, tuple):
-            timing[section][match.group(1)] = float(match.group(2))
-            continue
-        raise ReportError(f"{where}: unparsed line '{text}'")
+        elif match[4]:
+            wiring[match[4]] = int(match[5])
+        elif match[6]:
+            # Group names can hold a space, as "path delay" does
+            timing[section][match[6]] = float(match[7])
+        ended = match[8] is not None
     if not ended:
         raise ReportError(f"{path}: no end line, the report was cut short")
-    for delay in DELAYS:
-        for corner in CORNERS:
-            if (delay, corner) not in timing:
-                raise ReportError(f"{path}: no section '{delay} {corner}'")
-    for key in ("nets", "unrouted"):
-        if key not in wiring:
-            raise ReportError(f"{path}: no '{key}' line in the wiring section")
+    missing = [f"section '{delay} {corner}'" for delay in DELAYS for corner in CORNERS if (delay, corner) not in timing]
+    missing += [f"'{key}' line in the wiring section" for key in ("nets", "unrouted") if key not in wiring]
+    if missing:
+        raise ReportError(f"{path}: no {missing[0]}")
     return timing, wiring
 
 
-def clocks_of(sdc_path):
-    clocks = re.findall(r"create_clock\s.*?-name\s+\{?(\w+)\}?", read_text(sdc_path))
-    if not clocks:
-        raise ReportError(f"{sdc_path}: no clock")
-    return sorted(set(clocks))
-
-
-# ============================================================================
-# Port delays
-# ============================================================================
-
-def read_ports(path):
-    """Every bit of the top module's ports, as {name: direction}."""
+def missing_delays(netlist, sdc):
+    """Ports but the clocks that lack a minimum or a maximum delay in the written constraints."""
     ports = {}
-    text = read_text(path)
-    for match in re.finditer(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?([^;]+);",
-                             text, re.MULTILINE):
-        direction, high, low, names = match.groups()
+    for direction, high, low, names in re.findall(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?([^;]+);",
+                                                  read(netlist), re.M):
         for name in (item.strip() for item in names.split(",")):
             if not re.fullmatch(r"\\?[\w$.\[\]]+", name):
-                raise ReportError(f"{path}: unparsed port '{name}'")
-            if high is None:
-                ports[name] = direction
-                continue
-            step = 1 if int(high) >= int(low) else -1
-            for bit in range(int(low), int(high) + step, step):
-                ports[f"{name}[{bit}]"] = direction
+                raise ReportError(f"{netlist}: unparsed port '{name}'")
+            bits = range(min(int(high), int(low)), max(int(high), int(low)) + 1) if high else [None]
+            ports.update({name if bit is None else f"{name}[{bit}]": direction for bit in bits})
     if not ports:
-        raise ReportError(f"{path}: no port")
-    return ports
+        raise ReportError(f"{netlist}: no port")
+    clocks, delays = set(), set()
+    for where, text in lines(sdc):
+        clock = re.fullmatch(r"create_clock\s.*\[get_ports \{(\S+)\}\]", text)
+        clocks |= {clock[1]} if clock else set()
+        if re.match(r"set_(input|output)_delay\b", text):
+            match = re.fullmatch(r"set_(input|output)_delay\s+-?[\d.]+\s+-clock \[get_clocks \{\w+\}\]\s+"
+                                 r"(?:-clock_fall\s+)?-(min|max)\s+-add_delay\s+\[get_ports \{([^}]+)\}\]", text)
+            if not match:
+                raise unparsed(where, text)
+            delays |= {(port, match[1], match[2]) for port in match[3].split()}
+    kinds = {port: "input" if direction == "input" else "output" for port, direction in ports.items()}
+    return [f"{port} ({kinds[port]} {delay})" for port in sorted(ports) if port not in clocks
+            for delay in DELAYS if (port, kinds[port], delay) not in delays]
 
 
-def read_port_delays(path):
-    """The clock ports and {(port, kind, delay)} of the written constraints."""
-    clock_ports = set()
-    delays = set()
-    for number, line in enumerate(read_text(path).splitlines(), 1):
-        text = line.strip()
-        match = re.fullmatch(r"create_clock\s.*\[get_ports \{(\S+)\}\]", text)
-        if match:
-            clock_ports.add(match.group(1))
-            continue
-        if not re.match(r"set_(input|output)_delay\b", text):
-            continue
-        match = re.fullmatch(r"set_(input|output)_delay\s+-?[\d.]+\s+-clock \[get_clocks \{\w+\}\]"
-                             r"\s+(?:-clock_fall\s+)?-(min|max)\s+-add_delay\s+"
-                             r"\[get_ports \{([^}]+)\}\]", text)
-        if not match:
-            raise ReportError(f"{path}:{number}: unparsed line '{text}'")
-        for port in match.group(3).split():
-            delays.add((port, match.group(1), match.group(2)))
-    return clock_ports, delays
-
-
-def ports_without_delays(netlist, sdc):
-    """Ports but the clocks that lack a minimum or a maximum delay."""
-    ports = read_ports(netlist)
-    clock_ports, delays = read_port_delays(sdc)
-    missing = []
-    for port, direction in sorted(ports.items()):
-        if port in clock_ports:
-            continue
-        kind = "input" if direction == "input" else "output"
-        for delay in DELAYS:
-            if (port, kind, delay) not in delays:
-                missing.append(f"{port} ({kind} {delay})")
-    return missing
-
-
-# ============================================================================
-# Router DRC
-# ============================================================================
-
-def read_drc(path):
-    """Counts the violations of the detailed router's DRC report."""
+def drc(report, log):
+    """Violations of the detailed router's DRC report, or the last count of its log if higher."""
     count = 0
-    for number, line in enumerate(read_text(path).splitlines(), 1):
-        text = line.strip()
-        if not text:
-            continue
-        if text.startswith("violation type:"):
-            count += 1
-        elif re.match(r"(srcs:|bbox\s*=|comment:|congestion information)", text):
-            continue
-        else:
-            raise ReportError(f"{path}:{number}: unparsed line '{text}'")
-    return count
-
-
-def read_route_log(path):
-    """The last violation count that the detailed router printed."""
-    counts = re.findall(r"Number of violations = (\d+)", read_text(path))
+    for where, text in lines(report):
+        if not re.match(r"violation type:|srcs:|bbox\s*=|comment:|congestion information", text):
+            raise unparsed(where, text)
+        count += text.startswith("violation type:")
+    counts = re.findall(r"Number of violations = (\d+)", read(log))
     if not counts:
-        raise ReportError(f"{path}: no violation count")
-    return int(counts[-1])
+        raise ReportError(f"{log}: no violation count")
+    return max(count, int(counts[-1]))
 
 
-def read_exit_code(path):
-    text = read_text(path).strip()
-    if not re.fullmatch(r"\d+", text):
-        raise ReportError(f"{path}: unparsed exit code '{text}'")
-    return int(text)
-
-
-def read_metrics(path, keys):
+def metric(path, key):
     try:
-        metrics = json.loads(read_text(path))
+        metrics = json.loads(read(path))
     except json.JSONDecodeError as error:
         raise ReportError(f"{path}: {error}") from error
-    for key in keys:
-        if key not in metrics:
-            raise ReportError(f"{path}: no metric {key}")
-    return metrics
+    if key not in metrics:
+        raise ReportError(f"{path}: no metric {key}")
+    return metrics[key]
 
 
 # ============================================================================
@@ -220,111 +123,72 @@ def read_metrics(path, keys):
 
 def check_unit(work, unit):
     design = f"bqt_{unit}"
-    reports = work / "reports" / PLATFORM / design / VARIANT
-    logs = work / "logs" / PLATFORM / design / VARIANT
-    results = work / "results" / PLATFORM / design / VARIANT
-
-    timing, wiring = read_signoff(reports / "bqt_signoff.rpt")
-    clocks = clocks_of(results / "6_final.sdc")
-    missing_delays = ports_without_delays(results / "6_final.v", results / "6_final.sdc")
-    drc = read_drc(reports / "5_route_drc.rpt")
-    route_drc = read_route_log(logs / "5_2_route.log")
-    metrics = read_metrics(logs / "6_report.json", METRICS)
-    floorplan = read_metrics(logs / "2_1_floorplan.json", FLOORPLAN_METRICS)
-    try:
-        equiv = read_exit_code(work / "equiv" / design / "exit_code")
-    except ReportError as error:
-        equiv = None
-        equiv_error = str(error)
-
-    failures = []
-    if equiv is None:
-        failures.append(equiv_error)
-    elif equiv != 0:
-        failures.append(f"equivalence check ended with exit code {equiv}, not 0")
-    if missing_delays:
-        failures.append(f"{len(missing_delays)} port delays missing, such as {missing_delays[0]}")
-    if wiring["unrouted"]:
-        failures.append(f"{wiring['unrouted']} unrouted nets")
-    if drc or route_drc:
-        failures.append(f"{max(drc, route_drc)} router DRC violations")
-
-    worst = {}
-    for (delay, corner), groups in timing.items():
-        for clock in clocks:
-            if clock not in groups:
-                raise ReportError(f"{design}: no {clock} slack at {delay} {corner}")
-        for group, slack in groups.items():
-            worst[(delay, corner, group)] = slack
-            if slack < 0:
-                kind = "setup" if delay == "max" else "hold"
-                failures.append(f"{kind} slack {slack:.1f} ps on {group} at {corner}")
-
+    reports, logs, results = (work / kind / "asap7" / design / "base" for kind in ("reports", "logs", "results"))
+    timing, wiring = signoff(reports / "bqt_signoff.rpt")
+    clocks = sorted(set(re.findall(r"create_clock\s.*?-name\s+\{?(\w+)\}?", read(results / "6_final.sdc"))))
+    if not clocks:
+        raise ReportError(f"{results / '6_final.sdc'}: no clock")
+    ports = missing_delays(results / "6_final.v", results / "6_final.sdc")
+    violations = drc(reports / "5_route_drc.rpt", logs / "5_2_route.log")
     # The standard-cell count leaves out fillers and holds the tap cells
-    cells = (metrics["finish__design__instance__count__stdcell"]
-             - metrics["finish__design__instance__count__class:tap_cell"])
-    row = {
-        "unit": design,
-        "netlist": floorplan["floorplan__design__instance__count__stdcell"],
-        "cells": cells,
-        "macros": metrics["finish__design__instance__count__macros"],
-        "core_um2": metrics["finish__design__core__area"],
-        "nets": wiring["nets"],
-        "unrouted": wiring["unrouted"],
-        "drc": max(drc, route_drc),
-        "equiv": equiv,
-        "worst": worst,
-        "failures": failures,
-    }
-    return row
-
-
-def slack_text(worst, delay, corner, group):
-    slack = worst.get((delay, corner, group))
-    return "-" if slack is None else f"{slack:.0f}"
+    cells = (metric(logs / "6_report.json", "finish__design__instance__count__stdcell")
+             - metric(logs / "6_report.json", "finish__design__instance__count__class:tap_cell"))
+    netlist = metric(logs / "2_1_floorplan.json", "floorplan__design__instance__count__stdcell")
+    # A unit without an equivalence verdict still shows its figures
+    try:
+        equiv = read(work / "equiv" / design / "exit_code").strip()
+        if not re.fullmatch(r"\d+", equiv):
+            raise ReportError(f"{work / 'equiv' / design / 'exit_code'}: unparsed exit code '{equiv}'")
+        failures = [f"equivalence check ended with exit code {equiv}, not 0"] if equiv != "0" else []
+    except ReportError as error:
+        equiv, failures = "-", [str(error)]
+    failures += [f"{len(ports)} port delays missing, such as {ports[0]}"] if ports else []
+    failures += [f"{wiring['unrouted']} unrouted nets"] if wiring["unrouted"] else []
+    failures += [f"{violations} router DRC violations"] if violations else []
+    for (delay, corner), groups in timing.items():
+        for clock in set(clocks) - set(groups):
+            raise ReportError(f"{design}: no {clock} slack at {delay} {corner}")
+        failures += [f"{'setup' if delay == 'max' else 'hold'} slack {slack:.1f} ps on {group} at {corner}"
+                     for group, slack in groups.items() if slack < 0]
+    return {"unit": design, "netlist": netlist, "cells": cells, "unrouted": wiring["unrouted"], "drc": violations,
+            "equiv": equiv, "timing": timing, "failures": failures}
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="Check the routing, DRC, port delays, timing at each corner "
+                                     "and equivalence of every laid-out unit")
     parser.add_argument("--work", required=True, type=Path, help="the flow's work folder")
     parser.add_argument("units", nargs="+", help="units, such as qm or shp")
-    args = parser.parse_args()
+    arguments = parser.parse_args()
 
-    rows = []
-    errors = []
-    for unit in args.units:
+    rows, errors = [], []
+    for unit in arguments.units:
         try:
-            rows.append(check_unit(args.work, unit))
+            rows.append(check_unit(arguments.work, unit))
         except ReportError as error:
             errors.append(str(error))
 
-    print(f"{'unit':<12}{'netlist':>8}{'cells':>8}{'macros':>7}{'core_um2':>10}{'unrouted':>9}{'drc':>5}{'equiv':>6}"
-          f"  {'group':<13}{'setup_WC':>9}{'setup_BC':>9}{'hold_WC':>8}{'hold_BC':>8}")
+    print(f"{'unit':<12}{'netlist':>8}{'cells':>8}{'unrouted':>9}{'drc':>5}{'equiv':>6}  {'group':<13}"
+          + "".join(f"{kind}_{corner}".rjust(9) for kind in ("setup", "hold") for corner in CORNERS))
     for row in rows:
-        groups = sorted({group for (_, _, group) in row["worst"]})
+        groups = sorted({group for slacks in row["timing"].values() for group in slacks})
         for index, group in enumerate(groups):
-            lead = (f"{row['unit']:<12}{row['netlist']:>8}{row['cells']:>8}{row['macros']:>7}{row['core_um2']:>10.0f}"
-                    f"{row['unrouted']:>9}{row['drc']:>5}{'-' if row['equiv'] is None else row['equiv']:>6}") if index == 0 else " " * 65
-            print(f"{lead}  {group:<13}"
-                  f"{slack_text(row['worst'], 'max', 'WC', group):>9}"
-                  f"{slack_text(row['worst'], 'max', 'BC', group):>9}"
-                  f"{slack_text(row['worst'], 'min', 'WC', group):>8}"
-                  f"{slack_text(row['worst'], 'min', 'BC', group):>8}")
-    print("Netlist counts the cells that enter the floorplan and cells those of the")
-    print("final layout, fillers and taps left out. Slack is in ps, setup at maximum")
-    print("and hold at minimum delay for each corner.")
+            lead = f"{row['unit']:<12}{row['netlist']:>8}{row['cells']:>8}{row['unrouted']:>9}{row['drc']:>5}" \
+                   f"{row['equiv']:>6}" if index == 0 else ""
+            slacks = [row["timing"][(delay, corner)].get(group) for delay in DELAYS for corner in CORNERS]
+            print(f"{lead:<48}  {group:<13}" + "".join("-".rjust(9) if slack is None else f"{slack:9.0f}"
+                                                      for slack in slacks))
+    print("Netlist counts the cells that enter the floorplan and cells those of the final layout, fillers")
+    print("and taps left out. Slack is in ps, setup at maximum and hold at minimum delay for each corner.")
     print("The equivalence column holds the exit code of the check, which passes only at 0.")
 
-    for row in rows:
-        for failure in row["failures"]:
-            errors.append(f"{row['unit']}: {failure}")
+    errors += [f"{row['unit']}: {failure}" for row in rows for failure in row["failures"]]
     for error in errors:
         print(f"pnr: FAIL {error}")
-    if errors:
-        return 1
-    print(f"pnr: pass, {len(rows)} units routed and proven equal to the RTL, with no DRC "
-          "violation, no negative slack and both delays on every port")
-    return 0
+    if not errors:
+        print(f"pnr: pass, {len(rows)} units routed and proven equal to the RTL, with no DRC violation, "
+              "no negative slack and both delays on every port")
+    return 1 if errors else 0
 
 
 if __name__ == "__main__":
