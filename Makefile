@@ -99,17 +99,23 @@ RESULTS    := $(UNIT_NAMES:%=$(LOG)/unit_%.result) $(TOP_NAMES:%=$(LOG)/top_%.re
 
 all: lint elab frames-check test
 
-# The proofs, mutants, tests and coverage run as one list of jobs in this
-# make, longest first (CI_RESULTS in mk/verif.mk), and their summaries follow
-# in a fixed order once every job has ended
+# The proofs, mutants and tests run as one list of jobs, longest first, and
+# beside it the coverage build and runs, in two makes that share the jobs of
+# this one (CI_RESULTS and CI_COVERAGE in mk/verif.mk). The coverage runs
+# wait for their build, and a make takes up a waiting job only once it has
+# started every other job of its list, so they have a make of their own. The
+# summaries follow in a fixed order once every job has ended.
 ci:
 	$(MAKE) --no-print-directory lint
 	$(MAKE) --no-print-directory elab
 	$(MAKE) --no-print-directory frames-check
 	@rm -rf $(FORMAL_DIR) $(LOG)/*.result $(MUTANT_RESULTS) $(COV_DIR)/*.result $(COV_DIR)/*.dat
 	@mkdir -p $(FORMAL_DIR) $(LOG)
-	@echo "ci: $(words $(CI_RESULTS)) jobs of proofs, mutants, coverage and tests"
-	@$(MAKE) --no-print-directory -k --output-sync=target $(CI_RESULTS) || true
+	@$(MAKE) --no-print-directory $(COV_EXCLUDE)
+	@echo "ci: $(words $(CI_RESULTS) $(CI_COVERAGE)) jobs of proofs, mutants, coverage and tests"
+	@{ $(MAKE) --no-print-directory -k --output-sync=target $(CI_COVERAGE) || true; } & \
+	 { $(MAKE) --no-print-directory -k --output-sync=target $(CI_RESULTS) || true; }; \
+	 wait
 	@status=0; \
 	 for report in formal-report mutants-report coverage-report test-report; do \
 	   $(MAKE) --no-print-directory $$report || status=1; \

@@ -111,6 +111,7 @@ COV_RESULTS    = $(foreach name,$(filter $(COV_ALL),$(COV_FIRST)) $(filter-out $
 # leaves its runs without a result, which the report counts as a failure.
 coverage:
 	@rm -f $(COV_DIR)/*.result $(COV_DIR)/*.dat
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(COV_EXCLUDE)
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(if $(COV_JOBS),-j$(COV_JOBS)) \
 	   $(COV_TOP_BIN) $(COV_RESULTS) || true
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-report
@@ -299,21 +300,17 @@ $(FORMAL_DIR)/%.result:
 # ============================================================================
 
 # The longest jobs start first, so that the short ones fill the cores at the
-# end. The order follows a timed run of make ci. The top-level coverage build
-# leads, because every coverage run waits for it. Jobs not named here follow.
-CI_FIRST   = $(COV_TOP_BIN) $(FORMAL_DIR)/bqt_qm@view.result $(FORMAL_DIR)/bqt_qm@view2.result \
-             $(LOG)/top_line_rate_1.result $(COV_DIR)/top_pause_1.result $(COV_DIR)/top_reset_domains_1.result \
-             $(LOG)/top_reset_domains_1.result $(LOG)/top_line_rate_3.result $(LOG)/top_line_rate_6.result \
-             $(LOG)/top_line_rate_5.result $(COV_DIR)/top_pause_toggle_1.result $(COV_DIR)/top_line_rate_3.result \
-             $(MUTANT_DIR)/m42/result $(MUTANT_DIR)/m31/result $(MUTANT_DIR)/m28/result \
-             $(FORMAL_DIR)/bqt_qm@order.result $(COV_DIR)/top_line_rate_4.result $(COV_DIR)/top_line_rate_2.result \
-             $(LOG)/top_shaping_1.result $(LOG)/top_quantum_race_1.result $(LOG)/top_prio_map_race_1.result \
-             $(LOG)/top_reg_races_1.result $(LOG)/top_pause_1.result $(COV_DIR)/top_line_rate_6.result \
-             $(LOG)/top_lossless_1.result $(LOG)/top_line_rate_2.result $(COV_DIR)/top_quantum_race_1.result \
-             $(COV_DIR)/top_line_rate_5.result $(COV_DIR)/top_line_rate_1.result $(LOG)/top_dwrr_overdraft_1.result \
-             $(LOG)/top_line_rate_4.result $(COV_DIR)/top_pause_queued_1.result $(COV_DIR)/top_shaping_1.result \
-             $(LOG)/top_ingress_rate_1.result
-CI_ALL     = $(COV_TOP_BIN) $(FORMAL_RESULTS) $(COV_RESULTS) $(MUTANT_RESULTS) $(RESULTS)
-CI_RESULTS = $(filter $(CI_ALL),$(CI_FIRST)) $(filter-out $(CI_FIRST),$(CI_ALL))
+# end. The order follows a timed run of make ci. Jobs not named here follow.
+# The coverage runs keep the order of COV_FIRST, behind their build.
+CI_FIRST    = $(FORMAL_DIR)/bqt_qm@view.result $(FORMAL_DIR)/bqt_qm@view2.result $(LOG)/top_line_rate_1.result \
+              $(LOG)/top_reset_domains_1.result $(LOG)/top_line_rate_3.result $(LOG)/top_line_rate_6.result \
+              $(LOG)/top_line_rate_5.result $(MUTANT_DIR)/m42/result $(MUTANT_DIR)/m31/result \
+              $(MUTANT_DIR)/m28/result $(FORMAL_DIR)/bqt_qm@order.result $(LOG)/top_shaping_1.result \
+              $(LOG)/top_quantum_race_1.result $(LOG)/top_prio_map_race_1.result $(LOG)/top_reg_races_1.result \
+              $(LOG)/top_pause_1.result $(LOG)/top_lossless_1.result $(LOG)/top_line_rate_2.result \
+              $(LOG)/top_dwrr_overdraft_1.result $(LOG)/top_line_rate_4.result $(LOG)/top_ingress_rate_1.result
+CI_ALL      = $(FORMAL_RESULTS) $(MUTANT_RESULTS) $(RESULTS)
+CI_RESULTS  = $(filter $(CI_ALL),$(CI_FIRST)) $(filter-out $(CI_FIRST),$(CI_ALL))
+CI_COVERAGE = $(COV_TOP_BIN) $(COV_RESULTS)
 
 .DEFAULT_GOAL := $(VERIF_DEFAULT_GOAL)
