@@ -120,13 +120,18 @@ known failure still runs in ``make test``, which counts it apart.
        non-empty and link checks they support run as concurrent assertions in
        the queue manager's unit testbench.
 
-   * - Slow translation of the coverage testbench
-     - Verilator takes about 200 s of CPU to turn the top-level testbench into
-       C++ for ``make coverage``, up from 37 s before the configuration and
-       quantum race tests were added. The cause has not been found. Each test's
-       call in the testbench's case list is wrapped in ``fork`` and ``join``,
-       so that Verilator gives its code a C++ function of its own, and a new
-       test must be added in the same form.
+   * - Coverage testbench translated without Verilator's gate pass
+     - Verilator's gate pass took about 320 of the 390 s of CPU that the
+       top-level testbench needed to translate for ``make coverage``. It
+       slows on the forked wait for ``psel`` in the racing writes of the
+       tests, because Verilator copies every call of those tasks into the one
+       initial process of the tests. With the tests up to ``config_race`` the
+       pass took 144 s, and 1 s with that fork taken out. ``make coverage``
+       leaves the pass out (``-fno-gate``), and translation takes about 70 s.
+       A run's coverage data came out the same byte for byte, at 1% more run
+       time. Each test's call in the testbench's case list is wrapped in
+       ``fork`` and ``join``, so that Verilator gives its code a C++ function
+       of its own, and a new test must be added in the same form.
 
    * - Recent scheduler lines not drawn for mutants
      - Row m33 was drawn in place of m18, from the statistics file that held
@@ -148,11 +153,18 @@ known failure still runs in ``make test``, which counts it apart.
        rates only while every port is disabled, so it checks readiness,
        urgency and the two round-robin groups, but not the cycle in which
        such a change reaches the pick.
-   * - CI time above its 30-minute aim
+   * - CI time not timed since its rework
      - ``.ci/run`` on a clean clone of the release passed in 39 minutes on 8
-       cores that ran nothing else. The Verilator build of the top-level
-       coverage testbench shares the job slots with the proofs, the mutants
-       and the tests, so the coverage runs start late and finish last.
+       cores that ran nothing else, against an aim of 30. ``make ci`` of the
+       release took 94 minutes on 8 cores shared with other work (load 20 to
+       43), with the coverage runs starting after 69 minutes, behind a
+       translation of 1,209 s and a C++ compile of 48 minutes that got few
+       of the jobs of make. ``make ci`` now translates the coverage testbench
+       without the gate pass, compiles it on jobs of its own, runs each
+       simulator test on one thread, takes each mutant's baseline from its
+       test and starts the longest jobs first. From the job times of the run
+       of the release, it should take 22 to 26 minutes on 8 idle cores, but
+       it has not yet been timed end to end.
    * - Layout unit by unit
      - ``make pnr`` lays out each unit alone at a small configuration (2
        ports, 4 sites, 8 services, 2 banks of 64 cells), because even there

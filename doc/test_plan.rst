@@ -48,6 +48,13 @@ make targets that run them.
      - The full-size synthesized netlist leaves reset from unknown state with
        every control output known, and its registers answer
 
+``make ci`` runs the lint, the structural check and the frame library check,
+and then the proofs, mutants, coverage runs and tests side by side in the
+jobs of make, the longest first. The coverage build and runs take a make of
+their own, because the runs wait for the build. Each target's summary is
+printed once every job has ended, with the tests' count last. A mutant's
+baseline is the result of its test in the same run.
+
 Each top-level test in the Makefile names a testbench test, a seed and its
 arguments. Most are named ``top_<name>_<seed>``, but ``top_line_rate_6`` runs
 ``line_rate`` with seed 2, ``top_random_<n>`` runs ``random_traffic`` and
