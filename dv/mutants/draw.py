@@ -249,8 +249,10 @@ def main():
     pool = [item for item in candidates(arguments.paths, arguments.since)
             if (item["file"], code_of(item["text"])) not in taken]
     untested = sorted({item["unit"] for item in pool} - set(tests))
-    if not pool or untested:
-        sys.exit(f"draw: no lines to draw, or no --test for {' '.join(untested)}")
+    if not pool:
+        sys.exit("draw: no line left to draw")
+    if untested:
+        sys.exit(f"draw: no --test for {' '.join(untested)}")
 
     # Ids go on from every earlier draw, so that a removed row's id is never given again
     drawn = sum(int(count) for count in re.findall(r"^# draw with seed \S+: (\d+) rows", text, re.M))
