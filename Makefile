@@ -140,24 +140,48 @@ CLS_LONG_NAMES := $(patsubst CLS_LONG_%,%,$(filter CLS_LONG_%,$(.VARIABLES)))
 RESULTS    := $(UNIT_NAMES:%=$(LOG)/unit_%.result) $(TOP_NAMES:%=$(LOG)/top_%.result) \
               $(CLS_NAMES:%=$(LOG)/top_cls_%.result)
 
-.PHONY: all ci lint lint-verilator lint-slang lint-cls frames-check frames-check-cls test long elab elab-cls mutants-cls clean
+.PHONY: all ci lint lint-verilator lint-slang lint-cls frames-check frames-check-cls test test-report long elab elab-cls mutants-cls mutant-results clean
 
 all: lint elab frames-check frames-check-cls test
 
-# The proofs, mutants, tests and coverage run side by side in the jobs of
-# this make, and each prints its output whole when it ends
+# The proofs, mutants and tests run as one list of jobs, longest first, and
+# beside it the coverage build and runs, in two makes that share the jobs of
+# this one (CI_RESULTS and CI_COVERAGE in mk/verif.mk). The coverage runs
+# wait for their build, and a make takes up a waiting job only once it has
+# started every other job of its list, so they have a make of their own. The
+# summaries follow in a fixed order once every job has ended.
 ci:
 	$(MAKE) --no-print-directory lint
 	$(MAKE) --no-print-directory elab
 	$(MAKE) --no-print-directory frames-check
 	$(MAKE) --no-print-directory frames-check-cls
 	$(MAKE) --no-print-directory model-cls-test
-	$(MAKE) --no-print-directory -k --output-sync=recurse FORMAL_JOBS= MUTANT_JOBS= COV_JOBS= \
-	  formal mutants mutants-cls coverage test
+	@rm -rf $(FORMAL_DIR) $(LOG)/*.result $(MUTANT_RESULTS) $(COV_DIR)/*.result $(COV_DIR)/*.dat $(CLS_MUTANTS)
+	@mkdir -p $(FORMAL_DIR) $(LOG)
+	@$(MAKE) --no-print-directory $(COV_EXCLUDE)
+	@echo "ci: $(words $(CI_RESULTS) $(CI_COVERAGE)) jobs of proofs, mutants, coverage and tests, and the classifier's mutants"
+	@{ $(MAKE) --no-print-directory -k --output-sync=target $(CI_COVERAGE) || true; } & \
+	 { $(MAKE) --no-print-directory -k --output-sync=target $(CLS_MUTANT_VARS) mutant-results || true; } & \
+	 { $(MAKE) --no-print-directory -k --output-sync=target $(CI_RESULTS) || true; }; \
+	 wait
+	@status=0; \
+	 for report in formal-report mutants-report coverage-report test-report; do \
+	   $(MAKE) --no-print-directory $$report || status=1; \
+	 done; \
+	 $(MAKE) --no-print-directory $(CLS_MUTANT_VARS) mutants-report || status=1; \
+	 exit $$status
 
-# The classifier's planted faults, from a table of their own
+# The classifier's planted faults come from a table of their own. Their
+# baselines run in a folder of their own too, so that they never share a
+# result file with the test jobs that run beside them.
+CLS_MUTANTS     := $(BUILD)/mutants_cls $(BUILD)/log_cls
+CLS_MUTANT_VARS := MUTANT_TABLE=dv/cls/mutants/mutants.tsv MUTANT_DIR=$(BUILD)/mutants_cls LOG=$(BUILD)/log_cls
+
 mutants-cls:
-	@$(MAKE) --no-print-directory mutants MUTANT_TABLE=dv/cls/mutants/mutants.tsv MUTANT_DIR=$(BUILD)/mutants_cls
+	@rm -rf $(CLS_MUTANTS)
+	@$(MAKE) --no-print-directory $(CLS_MUTANT_VARS) mutants
+
+mutant-results: $(MUTANT_RESULTS)
 
 # ============================================================================
 # Lint
@@ -181,13 +205,17 @@ lint-cls:
 # Tests
 # ============================================================================
 
-# Each result file holds pass or fail, and the summary counts them
+# Each result file holds pass or fail and the seconds of the run, and the
+# summary counts them
 test:
 	@mkdir -p $(LOG) && rm -f $(LOG)/*.result
 	@$(MAKE) --no-print-directory -k $(RESULTS) || true
+	@$(MAKE) --no-print-directory test-report
+
+test-report:
 	@pass=0; fail=0; known=0; \
 	 for r in $(RESULTS); do \
-	   name=$$(basename $$r .result); state=$$(cat $$r 2>/dev/null || echo missing); \
+	   name=$$(basename $$r .result); state=$$(awk '{ print $$1 }' $$r 2>/dev/null); state=$${state:-missing}; \
 	   if [ "$$state" = pass ]; then pass=$$((pass + 1)); \
 	   elif [[ " $(KNOWN_FAIL) " == *" $$name "* ]]; then known=$$((known + 1)); state="$$state (known issue)"; \
 	   else fail=$$((fail + 1)); fi; \
@@ -197,15 +225,19 @@ test:
 	 echo "$$pass passed, $$fail failed"; \
 	 test $$fail -eq 0
 
+# Verdict and seconds of a run: $(1) command, $(2) log, $(3) closing word
+# the log must hold, if any
+test_run = start=$$(date +%s); \
+           if $(1) > $(2) 2>&1 $(if $(3),&& grep -q "$(3)" $(2)); then state=pass; else state=fail; fi; \
+           echo "$$state $$(($$(date +%s) - start))"
+
 $(LOG)/unit_%.result:
 	@mkdir -p $(LOG)
-	@if $(call sim_unit,$(word 1,$(UNIT_$*)),$(word 2,$(UNIT_$*)),$(word 3,$(UNIT_$*)),$(wordlist 4,9,$(UNIT_$*))) \
-	    > $(LOG)/unit_$*.log 2>&1; then echo pass; else echo fail; fi > $@
+	@$(call test_run,$(call sim_unit,$(word 1,$(UNIT_$*)),$(word 2,$(UNIT_$*)),$(word 3,$(UNIT_$*)),$(wordlist 4,9,$(UNIT_$*))),$(LOG)/unit_$*.log) > $@
 
 $(LOG)/top_%.result:
 	@mkdir -p $(LOG)
-	@if $(call sim_top,$(word 1,$(TOP_$*)),$(word 2,$(TOP_$*)),$(wordlist 3,9,$(TOP_$*))) \
-	    > $(LOG)/top_$*.log 2>&1 && grep -q "PASSED" $(LOG)/top_$*.log; then echo pass; else echo fail; fi > $@
+	@$(call test_run,$(call sim_top,$(word 1,$(TOP_$*)),$(word 2,$(TOP_$*)),$(wordlist 3,9,$(TOP_$*))),$(LOG)/top_$*.log,PASSED) > $@
 
 # The classifier's tests share the runner, and a shorter stem picks this
 # rule. The combined test runs the classifier into the traffic manager.

@@ -3,7 +3,7 @@
 # Mutant, coverage and formal proof targets
 # ============================================================================
 
-.PHONY: mutants coverage coverage-report formal
+.PHONY: mutants mutants-report coverage coverage-report formal formal-report
 
 # The Makefile keeps its own default goal. A job count left empty (X_JOBS=)
 # takes the jobs of the calling make.
@@ -41,20 +41,27 @@ MUTANT_TESTS   := $(sort $(foreach id,$(MUTANT_IDS),$(MUTANT_TEST_$(id))))
 MUTANT_RESULTS := $(MUTANT_TESTS:%=$(MUTANT_DIR)/base_%/result) $(MUTANT_IDS:%=$(MUTANT_DIR)/%/result)
 
 # A folder is a mutant (m05), a mutant against another test (m05@top_stats_1)
-# or a baseline, which runs a test in a clean copy, so a test that already
-# fails kills nothing
-mutant_id      = $(if $(filter base_%,$(1)),,$(firstword $(subst @, ,$(1))))
-mutant_test    = $(if $(filter base_%,$(1)),$(1:base_%=%),$(if $(findstring @,$(1)),$(lastword $(subst @, ,$(1))),$(MUTANT_TEST_$(1))))
+# or a baseline. A baseline is the result of the test in make test, on the
+# same design, so a test that already fails kills nothing.
+mutant_id      = $(firstword $(subst @, ,$(1)))
+mutant_test    = $(if $(findstring @,$(1)),$(lastword $(subst @, ,$(1))),$(MUTANT_TEST_$(1)))
 
 mutants:
-	@rm -f $(MUTANT_RESULTS)
+	@rm -f $(MUTANT_RESULTS) $(MUTANT_TESTS:%=$(LOG)/%.result)
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(if $(MUTANT_JOBS),-j$(MUTANT_JOBS)) $(MUTANT_RESULTS) || true
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) mutants-report
+
+mutants-report:
 	@$(PYTHON) dv/mutants/summary.py --table $(MUTANT_TABLE) --dir $(MUTANT_DIR)
+
+$(MUTANT_TESTS:%=$(MUTANT_DIR)/base_%/result): $(MUTANT_DIR)/base_%/result: $(LOG)/%.result
+	@mkdir -p $(@D) && cp $< $@
+	@echo "base_$* $*: $$(cat $@)"
 
 # The test ends at its tenth error, which only shortens a failing run. A
 # survivor with a proof row is then checked by its proof.
 $(MUTANT_DIR)/%/result:
-	@$(PYTHON) dv/mutants/plant.py --table $(MUTANT_TABLE) --dir $(@D) $(if $(call mutant_id,$*),--id $(call mutant_id,$*)); \
+	@$(PYTHON) dv/mutants/plant.py --table $(MUTANT_TABLE) --dir $(@D) --id $(call mutant_id,$*); \
 	 dv/mutants/run.sh $(@D) $(MUTANT_TIMEOUT) '$(call pass_word,$(call mutant_test,$*))' '$(SIM_FAIL_LINE)' \
 	   '$(call test_command,$(call mutant_test,$*),$(SIM_NO_RUN))' \
 	   '$(call test_command,$(call mutant_test,$*),$(SIM_FAIL_FAST))' \
@@ -69,10 +76,20 @@ COV_DIR       := $(BUILD)/verif/coverage
 COV_GOAL      := 90
 COV_JOBS      ?= $(shell nproc)
 COV_UNITS     := adm calloc cbuf common deq qm regs sched shp top
+# Verilator's gate pass is left out (-fno-gate), because it took about 320
+# of the 390 s of CPU of the top-level translation. It slows on the forked
+# wait for psel of the racing writes, which is copied into every call in the
+# one initial process of the tests. Coverage is counted before that pass,
+# and a run's coverage data came out the same without it.
 COV_VERILATOR := verilator --cc --exe --main --timing --assert -Wno-fatal --timescale 1ps/1ps \
-                 --coverage-line --coverage-user --prefix Vcov
-# Generated code that runs once is compiled unoptimized, the rest at COV_OPT
+                 --coverage-line --coverage-user --prefix Vcov -fno-gate
+# Generated code that runs once is compiled unoptimized, the rest at COV_OPT.
+# Most unit runs take seconds, so their binaries are compiled unoptimized,
+# which halves build and run together. The shaper's unit run would take
+# minutes that way, so it keeps COV_OPT.
 COV_OPT       := -O1
+COV_UNIT_OPT  := -O0
+COV_OPT_shp   := $(COV_OPT)
 # Errors do not stop a run, so a failing test still reaches its verdict and
 # writes its data
 COV_RUN_ARGS  := +verilator+rand+reset+2 +verilator+error+limit+1000000
@@ -97,6 +114,7 @@ COV_RESULTS    = $(foreach name,$(filter $(COV_ALL),$(COV_FIRST)) $(filter-out $
 # leaves its runs without a result, which the report counts as a failure.
 coverage:
 	@rm -f $(COV_DIR)/*.result $(COV_DIR)/*.dat
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(COV_EXCLUDE)
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(if $(COV_JOBS),-j$(COV_JOBS)) \
 	   $(COV_TOP_BIN) $(COV_RESULTS) || true
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-report
@@ -128,8 +146,13 @@ $(COV_EXCLUDE): $(wildcard rtl/*/*.sv)
 	  inside && /^[[:space:]]*endfunction/ { printf "coverage_off -file \"*%s\" -lines %d-%d\n", FILENAME, start, FNR; inside = 0 }' \
 	  $^ >> $@
 
-# Compile the C++ of folder $(1) in the jobs of this make
-cov_compile = $(MAKE) --no-print-directory -C $(1) -f Vcov.mk OPT_FAST=$(COV_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(COV_OPT) \
+# Compile the C++ of folder $(1) at optimization $(3), in the jobs of this
+# make or in $(4) jobs of its own. The top-level build takes jobs of its own,
+# because every coverage run waits for it while the long tests and proofs
+# hold the jobs of make.
+COV_BUILD_JOBS ?= $(shell nproc)
+cov_compile = $(MAKE) --no-print-directory -C $(1) -f Vcov.mk $(if $(4),-j$(4)) \
+                OPT_FAST=$(3) OPT_SLOW=-O0 OPT_GLOBAL=$(3) \
                 $(notdir $(2)) >> $(1)/build.log 2>&1 || { tail -20 $(1)/build.log; false; }
 
 $(COV_TOP_BIN): $(COV_SOURCES) $(COV_EXCLUDE)
@@ -138,14 +161,14 @@ $(COV_TOP_BIN): $(COV_SOURCES) $(COV_EXCLUDE)
 	@$(COV_VERILATOR) --top-module bqt_tb -Mdir $(@D) -o $(@F) $(COV_EXCLUDE) \
 	  -F rtl/bqt_top.f -F dv/macros/macros.f -F dv/tb/bqt_tb.f $(MODEL_C:%=$(CURDIR)/%) rtl/bqt_lint.vlt \
 	  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; false; }
-	+@$(call cov_compile,$(@D),$@)
+	+@$(call cov_compile,$(@D),$@,$(COV_OPT),$(COV_BUILD_JOBS))
 
 $(COV_DIR)/unit_%/Vcov: $(COV_SOURCES) $(COV_EXCLUDE) $(wildcard dv/unit/*/*)
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@$(COV_VERILATOR) --top-module $(word 2,$(UNIT_$*)) -Mdir $(@D) -o $(@F) $(COV_EXCLUDE) \
 	  -f $(word 1,$(UNIT_$*)) $(wordlist 4,9,$(UNIT_$*)) rtl/bqt_lint.vlt \
 	  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; false; }
-	+@$(call cov_compile,$(@D),$@)
+	+@$(call cov_compile,$(@D),$@,$(or $(COV_OPT_$*),$(COV_UNIT_OPT)))
 
 # ============================================================================
 # Coverage runs
@@ -227,24 +250,29 @@ FORMAL_TIMEOUT ?= 1800
 FORMAL_TOOLS   := sby yosys yosys-abc yices-smt2
 
 # One result per task, named <sby file>@<task>. A missing proof tool, a task
-# list that cannot be read or a task without a result fails the target.
+# list that cannot be read or a task without a result fails the report.
+FORMAL_RESULTS = $(foreach file,$(FORMAL_FILES),$(foreach task,$(shell sby --dumptasks $(file) 2> /dev/null),\
+                   $(FORMAL_DIR)/$(basename $(notdir $(file)))@$(task).result))
+
 formal:
+	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(if $(FORMAL_JOBS),-j$(FORMAL_JOBS)) $(FORMAL_RESULTS) || true
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) formal-report
+
+formal-report:
 	@for tool in $(FORMAL_TOOLS); do \
 	   command -v $$tool > /dev/null || { echo "formal: $$tool is not installed"; exit 1; }; \
 	 done
-	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
-	@tasks=""; \
+	@expected=0; \
 	 for file in $(FORMAL_FILES); do \
 	   names=$$(sby --dumptasks $$file) && [ -n "$$names" ] || { echo "formal: no tasks in $$file"; exit 1; }; \
-	   for task in $$names; do tasks="$$tasks $(FORMAL_DIR)/$$(basename $$file .sby)@$$task.result"; done; \
+	   expected=$$((expected + $$(echo $$names | wc -w))); \
 	 done; \
-	 [ -n "$$tasks" ] || { echo "formal: no proof files"; exit 1; }; \
-	 echo $$tasks | wc -w > $(FORMAL_DIR)/expected; \
-	 $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(if $(FORMAL_JOBS),-j$(FORMAL_JOBS)) $$tasks || true
-	@printf '%-24s %-6s %-10s %-8s %s\n' proof mode bound status seconds
-	@cat $(FORMAL_DIR)/*.result
-	@ran=$$(cat $(FORMAL_DIR)/*.result | wc -l); expected=$$(cat $(FORMAL_DIR)/expected); \
-	 bad=$$(awk '$$4 != "PASS"' $(FORMAL_DIR)/*.result | wc -l); \
+	 [ $$expected -gt 0 ] || { echo "formal: no proof files"; exit 1; }; \
+	 printf '%-24s %-6s %-10s %-8s %s\n' proof mode bound status seconds; \
+	 cat $(FORMAL_DIR)/*.result 2> /dev/null; \
+	 ran=$$(cat $(FORMAL_DIR)/*.result 2> /dev/null | wc -l); \
+	 bad=$$(cat $(FORMAL_DIR)/*.result 2> /dev/null | awk '$$4 != "PASS"' | wc -l); \
 	 echo "formal: $$ran of $$expected tasks ran, $$bad not passed"; \
 	 test $$bad -eq 0 && test $$ran -eq $$expected
 
@@ -253,6 +281,7 @@ formal:
 # through -d, because with --prefix the tasks of one file share a status
 # database, which a parallel task deletes and rewrites while another is open.
 $(FORMAL_DIR)/%.result:
+	@mkdir -p $(FORMAL_DIR)
 	@name=$(word 1,$(subst @, ,$*)); task=$(word 2,$(subst @, ,$*)); \
 	 file=$(wildcard formal/*/$(word 1,$(subst @, ,$*)).sby); \
 	 bound=$$(sby --dumpcfg $$file $$task | awk '/^\[/ { section = $$1; next } \
@@ -268,5 +297,23 @@ $(FORMAL_DIR)/%.result:
 	 [ $$status -eq 124 ] && verdict=TIMEOUT; \
 	 [ $$status -ne 0 ] && [ "$$verdict" = PASS ] && verdict=ERROR; \
 	 printf '%-24s %-6s %-10s %-8s %s\n' $$name:$$task $$bound $${verdict:-ERROR} $$(($$(date +%s) - start)) > $@
+
+# ============================================================================
+# Order of the jobs of make ci
+# ============================================================================
+
+# The longest jobs start first, so that the short ones fill the cores at the
+# end. The order follows a timed run of make ci. Jobs not named here follow.
+# The coverage runs keep the order of COV_FIRST, behind their build.
+CI_FIRST    = $(FORMAL_DIR)/bqt_qm@view.result $(FORMAL_DIR)/bqt_qm@view2.result $(LOG)/top_line_rate_1.result \
+              $(LOG)/top_reset_domains_1.result $(LOG)/top_line_rate_3.result $(LOG)/top_line_rate_6.result \
+              $(LOG)/top_line_rate_5.result $(MUTANT_DIR)/m42/result $(MUTANT_DIR)/m31/result \
+              $(MUTANT_DIR)/m28/result $(FORMAL_DIR)/bqt_qm@order.result $(LOG)/top_shaping_1.result \
+              $(LOG)/top_quantum_race_1.result $(LOG)/top_prio_map_race_1.result $(LOG)/top_reg_races_1.result \
+              $(LOG)/top_pause_1.result $(LOG)/top_lossless_1.result $(LOG)/top_line_rate_2.result \
+              $(LOG)/top_dwrr_overdraft_1.result $(LOG)/top_line_rate_4.result $(LOG)/top_ingress_rate_1.result
+CI_ALL      = $(FORMAL_RESULTS) $(MUTANT_RESULTS) $(RESULTS)
+CI_RESULTS  = $(filter $(CI_ALL),$(CI_FIRST)) $(filter-out $(CI_FIRST),$(CI_ALL))
+CI_COVERAGE = $(COV_TOP_BIN) $(COV_RESULTS)
 
 .DEFAULT_GOAL := $(VERIF_DEFAULT_GOAL)
