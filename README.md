@@ -6,8 +6,8 @@ SystemVerilog for one core clock of 360 MHz on ASAP7. The behaviour at its
 ports and registers is specified in the Bequia-TM Interface Specification in
 `doc/`.
 
-This is release 1.0, which the revision field of the ID register reports as
-major 1, minor 0. It has every feature of the requirements. The figures it
+This is release 1.1, which the revision field of the ID register reports as
+major 1, minor 1. It has every feature of the requirements. The figures it
 misses and the checks it leaves out are listed in the Bequia-TM Known Issues.
 
 The units of `bqt_top` and their connections are shown below. Not drawn are
@@ -149,51 +149,54 @@ long` runs the full-length tests, which `make test` runs in shortened form.
 | Lossless incast at 25, 10 and 1 Gb/s with a 4 us upstream response, lossy classes overflowing | no lossless drop | none, headroom high-water at most 304 of 442 cells | `test` (`top_lossless_1`) |
 | Sync frame wait beyond the frame in progress | at most 120 cycles | every sync frame inside the bound, least slack 115 cycles | `test` (`top_express_1`) |
 | Post-reset sweep | at most 8,400 cycles | `s_axis_tready` high after 8,196 cycles, STATUS.ready read set by 8,210 | `test` (`top_reset_sweep_1`) |
-| Whole design | none, size reported | 578,145 cells, 731 macros, 0.63 mm2 | `synth` |
-| Setup at 2.777 ns, ideal wires, every unit | 0 ps or more (project aim +100 ps) | +125 ps (scheduler) at worst, +142 ps (shaper), +181 ps (admission), +387 ps or more elsewhere | `synth` |
-| Setup at 2.777 ns, layout estimate with clock tree | 0 ps or more | +67 ps | `synth` |
+| Whole design | none, size reported | 574,203 cells, 731 macros, 0.63 mm2 | `synth` |
+| Setup at 2.777 ns, ideal wires, every unit | 0 ps or more (project aim +100 ps) | -125 ps in the shaper's port bucket refresh, 7 endpoint bits (known issue), +95 ps (admission), +132 ps (scheduler), +265 ps or more elsewhere | `synth` |
+| Setup at 2.777 ns, layout estimate with clock tree | 0 ps or more | +1 ps | `synth` |
 | Proofs | every task passes | 7 of 7, allocator, link table, list order and head views (one and two services) unbounded, at four cells and four queues | `formal` |
-| Drawn one-line faults (deliberate test bugs in copies of the RTL) | each killed, proved equivalent or waived, at most two waived | 44 rows: 36 killed, 6 proved equivalent, 2 waived, none survived | `mutants` |
+| Drawn one-line faults (deliberate test bugs in copies of the RTL) | each killed, proved equivalent or waived, at most two waived | 44 rows of release 1.0: 36 killed, 6 proved equivalent, 2 waived. 8 rows drawn from the lines changed since, each run alone: 3 killed by their drawn test, 1 by a catch test, 2 proved equivalent, 2 open (known issue) | `mutants` |
 | Routing of the eight units at the layout configuration | every net routed, no router DRC violation | none unrouted, no violation | `pnr` |
-| Setup and hold at 2.777 ns and the APB clock, WC and BC corners | 0 ps or more | setup +507 ps (shaper, WC), hold +8 ps (cell buffer, BC) at worst | `pnr` |
-| Shaper cells at the layout configuration | under 40,000 | 37,956 entering the floorplan, 40,707 after layout | `pnr` |
-| Routed netlist equal to its RTL | proven for every unit | 8 of 8, the scheduler, admission and shaper with the RTL's unknown values left free (known issue) | `pnr` |
-| Full-size synthesized netlist in the top-level testbench, from unknown state | passes one top-level test | `top_smoke_1` passes (74 s, peak 1.5 GB), and `top_resets_1`, `top_admission_1`, `top_line_rate_1`, `top_express_1` and `top_random_1` pass | `gate` (`GATE_TEST`) |
+| Setup and hold at 2.777 ns and the APB clock, WC and BC corners | 0 ps or more | setup +493 ps (shaper, WC), hold +8 ps (cell buffer, BC) at worst | `pnr` |
+| Shaper cells at the layout configuration | under 40,000 | 37,264 entering the floorplan, 39,679 after layout | `pnr` |
+| Routed netlist equal to its RTL, with every unknown value held to the RTL | proven for every unit | 7 of 8. The scheduler's routed netlist is proven equal to its synthesized netlist, but the synthesized netlist against the RTL gave no answer within 3,600 s (known issue) | `pnr` |
+| Full-size synthesized netlist in the top-level testbench, from unknown state | passes one top-level test | `top_smoke_1` passes (247 s, peak 1.8 GB) | `gate` (`GATE_TEST`) |
 | Full-size synthesized top leaves reset from unknown state | every control output known | known on every edge after the reset synchronizers, 8,306 core and 2,238 APB edges | `gate-reset` |
 | RTL lines and branches under Verilator | 90% each | 99.2% and 98.0% | `coverage` |
 | Cover points of the test plan | every point hit | 83 of 83 | `coverage` |
 
-`make pnr` passed on the release RTL. Every unit was laid out from it, every
-net was routed with no router DRC violation, no setup or hold slack was
-negative at either corner, and every routed unit was proven equal to its RTL.
-The per-unit figures are in the following table, from the same run.
+`make pnr` ran on the release 1.1 RTL. Every unit was laid out from it, every
+net was routed with no router DRC violation, and no setup or hold slack was
+negative at either corner. Seven routed units were proven equal to their RTL
+with every unknown value held to the RTL. The scheduler's second equivalence
+step gave no answer within its budget, so the target exits with a failure
+(known issue). The per-unit figures are in the following table, from the same
+run.
 
 | Unit | Setup WC / BC (ps) | Hold WC / BC (ps) | Cells (netlist / after layout) |
 |---|---|---|---|
 | bqt_calloc | +801 / +975 | +40 / +34 | 3,739 / 3,861 |
 | bqt_cbuf | +1,577 / +1,774 | +34 / +8 | 3,178 / 7,458 |
-| bqt_sched | +708 / +918 | +51 / +22 | 19,614 / 21,235 |
-| bqt_regs | +1,223 / +1,703, pclk +3,424 / +3,725 | +67 / +27, pclk +58 / +31 | 21,011 / 23,137 |
-| bqt_adm | +678 / +902 | +54 / +10 | 32,447 / 40,178 |
+| bqt_sched | +550 / +908 | +51 / +19 | 19,613 / 21,288 |
+| bqt_regs | +837 / +1,637, pclk +3,431 / +3,735 | +60 / +18, pclk +58 / +29 | 20,970 / 23,120 |
+| bqt_adm | +722 / +926 | +51 / +11 | 32,466 / 40,963 |
 | bqt_deq | +943 / +1,477 | +62 / +29 | 34,852 / 42,944 |
 | bqt_qm | +1,050 / +1,494 | +57 / +24 | 38,490 / 41,727 |
-| bqt_shp | +507 / +1,264 | +56 / +20 | 37,956 / 40,707 |
+| bqt_shp | +493 / +1,261 | +52 / +20 | 37,264 / 39,679 |
 
-Cells, macros and worst slack per unit of the release RTL, from one `make
-synth` run (the synthesis that `make gate` runs into its own folder), with
+Cells, macros and worst slack per unit of the release 1.1 RTL, from one `make
+synth` run, with
 ideal clocks and wires by fan-out. Synthesis trades spare time for area, so
 these slacks move by up to about 200 ps from one run to the next.
 
 | Unit | Cells | Macros | Area (um2, with macros) | Worst slack (ps) |
 |---|---|---|---|---|
-| bqt_adm | 54,390 | 38 | 40,988 | +181 |
-| bqt_calloc | 5,182 | 24 | 7,397 | +387 |
-| bqt_cbuf | 19,538 | 128 | 355,074 | +1,423 |
-| bqt_qm | 41,457 | 124 | 89,753 | +930 |
-| bqt_sched | 224,902 | 44 | 40,630 | +125 |
-| bqt_shp | 118,085 | 222 | 35,985 | +142 |
-| bqt_deq | 95,975 | 7 | 15,814 | +646 |
-| bqt_regs | 18,244 | 144 | 42,488 | +470 |
+| bqt_adm | 54,560 | 38 | 41,001 | +95 |
+| bqt_calloc | 5,114 | 24 | 7,395 | +265 |
+| bqt_cbuf | 18,918 | 128 | 355,041 | +1,533 |
+| bqt_qm | 40,249 | 124 | 89,695 | +882 |
+| bqt_sched | 224,904 | 44 | 40,636 | +132 |
+| bqt_shp | 116,147 | 222 | 35,755 | -125 (7 endpoint bits) |
+| bqt_deq | 95,838 | 7 | 15,805 | +601 |
+| bqt_regs | 18,103 | 144 | 42,485 | +502 |
 
 A unit owns the paths that end in it. The layout estimate's latest path runs
 inside the shaper's bucket refresh.
@@ -265,17 +268,17 @@ The classifier's figures were measured by the make target named with each.
 
 Cells, macros and worst slack per unit of the full-size classifier, from one
 `make synth-cls` run at the slow corner with ideal clocks and wires by
-fan-out. The layout estimate of the same run meets 2.777 ns with 80 ps to
+fan-out. The layout estimate of the same run meets 2.777 ns with 304 ps to
 spare.
 
 | Unit | Cells | Macros | Area (um2, with macros) | Worst slack (ps) |
 |---|---|---|---|---|
-| bqt_cls_buf | 2,658 | 16 | 4,778 | +671 |
-| bqt_cls_parse | 3,007 | 0 | 444 | +1,465 |
-| bqt_cls_lookup | 22,897 | 27 | 11,032 | +957 |
-| bqt_cls_police | 27,274 | 151 | 45,808 | +374 |
-| bqt_cls_egress | 7,947 | 2 | 1,752 | +666 |
-| bqt_cls_regs | 26,087 | 30 | 12,466 | +190 |
+| bqt_cls_buf | 2,682 | 16 | 4,780 | +635 |
+| bqt_cls_parse | 3,002 | 0 | 443 | +1,475 |
+| bqt_cls_lookup | 22,843 | 27 | 11,026 | +1,204 |
+| bqt_cls_police | 27,366 | 151 | 45,796 | +382 |
+| bqt_cls_egress | 8,041 | 2 | 1,760 | +729 |
+| bqt_cls_regs | 25,921 | 30 | 12,459 | +428 |
 
 Not yet run for the classifier: line and branch coverage, cover points and
 layout. See the Classifier Known Issues.
