@@ -29,15 +29,21 @@ known failure still runs in ``make test``, which counts it apart.
        fluid computation (queues 1.00%, services 1.59%, sites 0.67%). Two
        attempts were made at this figure, the owed DWRR turns of section 6.3
        and the change window of the test.
-   * - Synthesis slack moves from run to run
-     - ``make synth`` of the release RTL gives every unit +125 ps or more at
-       the slow corner with ideal wires, and the layout estimate meets the
-       clock with 67 ps to spare. Runs of nearly the same RTL gave the shaper
-       +5 ps and admission +57 ps, because synthesis trades spare time for
-       area, so a unit's worst slack can move by about 200 ps when any unit
-       changes. The shaper's worst paths are inside its bucket refresh, and
-       admission's run from the decision register through the pair counts
-       to the XOFF flops.
+   * - Shaper misses the clock in full-size synthesis
+     - ``make synth`` of the release 1.1 RTL gives the shaper -125 ps on 7
+       endpoint bits at the slow corner with ideal wires, from the port bucket
+       refresh's select register through the 16-port select of the settings
+       and levels and the refresh adders into ``b_room``. Every other unit
+       has +95 ps or more, and the layout estimate meets the clock with 1 ps
+       to spare. The same RTL gave the shaper +140 ps and +153 ps in two
+       other runs, because synthesis trades spare time for area, so a unit's
+       worst slack moves by about 200 ps when any unit changes. One attempt
+       at the path (copies of the select register and the port's rate and
+       burst selected a cycle ahead) reached +63 ps but moved a rate write's
+       effect one cycle past the window of section 8 of the specification,
+       which ``unit_shp`` caught, so it was not kept. The shaper's layout at
+       the layout configuration meets the clock with +493 ps (``make
+       pnr``).
    * - Port charge reaches the readiness test with no spare cycle
      - The shaper registers each scheduled charge, as the length plus the
        charged port's OVERHEAD, before its port bucket adders, so the port's
@@ -134,22 +140,20 @@ known failure still runs in ``make test``, which counts it apart.
        ``fork`` and ``join``, so that Verilator gives its code a C++ function
        of its own, and a new test must be added in the same form.
 
-   * - Recent scheduler lines not drawn for mutants
-     - Row m33 was drawn in place of m18, from the statistics file that held
-       it. Rows m34 to m41 were drawn from the lines changed after the first
-       draws, with the scheduler and shaper left out while those files were
-       being changed, and rows m42 to m49 from the scheduler and shaper lines
-       changed over the same span. Rows m04 and m22 left the table because
-       their lines are gone. ``make mutants`` kills 36 of 44 rows, proves 6
-       equivalent (m23, m24, m28, m31, m32, m37) and waives 2 (m11, m13) with
-       reasons in the table. The proofs of m23, m32 and m37 are whole-module
-       equivalence scripts at a small configuration, because a proof cut at
-       every register cannot follow the state those mutants change. The
-       scheduler's owed DWRR turns (now in ``bqt_sched_owed``) and decoded
-       pointers, the shaper's registered charge and the bounded array reads
-       of every unit, changed after the latest draw, have not been drawn.
-       ``top_random_1``, the drawn test of every scheduler row, kills
-       only m20, and the others are caught by the tests of the catch rows.
+   * - Two planted faults in the owed DWRR turns survive
+     - Rows m50 to m57 were drawn from the lines changed after the previous
+       draw (owed turns, bounded reads, the registered port charge and the
+       register crossing). Run one by one against their tests, m50, m52 and
+       m57 are killed by their drawn test, m51 by ``top_lossless_1`` (catch
+       row), and m53 and m54 are proved equivalent. m55 and m56, in
+       ``bqt_sched_owed``, survive ``top_random_1``, ``top_sched_work_1`` and
+       ``top_dwrr_overdraft_1`` (and m55 ``top_shaped_siblings_1``), because
+       no test checks owed turns decision by decision (see the item on owed
+       turns). They stand in the table as open rows, which ``make mutants``
+       counts apart and which do not fail it. The release 1.0 rows keep their
+       outcomes: 36 killed, 6 proved equivalent and 2 waived (m11, m13). The
+       whole table of 52 rows has not been run in one ``make mutants`` on
+       this RTL outside CI.
    * - Port pick unit test holds its inputs still
      - ``unit_sched_port`` changes waiting counts, pause, work and credit
        rates only while every port is disabled, so it checks readiness,
@@ -179,28 +183,30 @@ known failure still runs in ``make test``, which counts it apart.
        constraints, the sign-off script or its synthesis settings change. The
        flow's own scripts, the router and the platform files are not in that
        key, so a change there needs the unit's stamps removed by hand.
-   * - Routed units not yet proven with unknown values held
+   * - Scheduler layout not proven against its RTL
      - ``make pnr`` proves every routed unit equal to its RTL in two steps.
        The routed netlist is compared with the synthesized one register by
        register, and the synthesized netlist with the RTL after a four-clock
        reset, with registers free and word-level cells read coarsely. No unit
        reads past the end of an array at the layout configuration or at full
        size any more, so the second step holds every unknown value of the
-       reference to the RTL for every unit. ``make pnr`` has not yet been run
-       on this RTL, so the scheduler, admission and shaper proofs under that
-       setting are not yet shown. The dequeue and shaper units are synthesized
-       for layout keeping registers whose power-up value outlasts the reset,
-       and the dequeue proof takes paired registers without a reset to power
-       up alike. The register unit's clock-crossing rule is checked only
-       between the synthesized and routed netlists. A strict
-       register-by-register proof against the RTL gave no answer on any unit
-       tried.
+       reference to the RTL. On the release 1.1 RTL both steps pass for seven
+       units. The scheduler's first step passes, but its second step gave no
+       answer in two attempts (1,800 s by hand and 3,435 s in ``make pnr``,
+       whose budget is 3,600 s), so ``make pnr`` exits with a failure. The
+       check reports a read register of the parent table without a reset and
+       proposes a starred setting that lets registers without a reset be
+       chosen after the reset. Synthesizing the scheduler for layout keeping
+       registers whose power-up value outlasts the reset, as the dequeue and
+       shaper units are, has not been tried. The dequeue proof takes paired
+       registers without a reset to power up alike, and the register unit's
+       clock-crossing rule is checked only between the synthesized and routed
+       netlists.
    * - Full-size netlist simulation
-     - The full-size synthesized netlist of the release RTL passes
-       ``top_smoke_1``, ``top_resets_1``, ``top_admission_1``,
-       ``top_line_rate_1``, ``top_express_1`` and ``top_random_1`` in place of the RTL from
-       unknown state (``make gate`` with ``GATE_TEST``), and leaves reset
-       with every control output known (``make gate-reset``). The other
-       tests were not run on it. The model does not check the ingress port of
-       the netlist's decision reports, because synthesis removes that field,
-       which no unit reads. The cell models run without timing.
+     - The full-size synthesized netlist of the release 1.1 RTL passes
+       ``top_smoke_1`` in place of the RTL from unknown state (``make
+       gate``), and leaves reset with every control output known (``make
+       gate-reset``). The other tests were not run on it. The model does not
+       check the ingress port of the netlist's decision reports, because
+       synthesis removes that field, which no unit reads. The cell models run
+       without timing.
