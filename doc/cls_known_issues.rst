@@ -23,11 +23,18 @@ following table.
    * - Not released
      - ID reads revision 0.1, and section 5.2 of the Classifier Interface
        Specification states that the block has not been released.
-   * - Coverage, cover points, mutants and layout not run
-     - Line and branch coverage, cover points, planted faults and layout have
-       not been run on the classifier.
-   * - No proofs
-     - No formal proof covers any part of the classifier.
+   * - Coverage, cover points and layout not run
+     - Line and branch coverage, cover points and layout have not been run on
+       the classifier, and its unit testbenches are kept out of ``make
+       coverage``. Its 30 planted faults run in CI (``make mutants-cls``): 25
+       are killed, 3 proved equivalent and 2 waived with reasons in the
+       table (m10, m11).
+   * - No proofs in CI
+     - No formal proof of the classifier runs in ``make formal``. A proof of
+       the frame buffer and egress (nothing lost, repeated or reordered, and
+       a bound on the ingress wait) and a proof of the policer's bypassed
+       pipeline were being written and had not passed every task, so neither
+       is part of this landing.
 
 1.2 Design
 ----------
@@ -203,6 +210,6 @@ Test Plan gives the tests named here.
    * - Policer unit register spacing
      - The policer unit testbench leaves one idle cycle between register
        accesses, so back-to-back requests are not driven there.
-   * - Model self-test outside CI
-     - ``make model-cls-test`` passes (431,175 checks) but is part of neither
-       ``make test`` nor CI.
+   * - Model self-test outside ``make test``
+     - ``make model-cls-test`` (431,175 checks) runs in CI before the tests,
+       but ``make test`` does not run it.

@@ -170,7 +170,7 @@ known failure still runs in ``make test``, which counts it apart.
        simulator test on one thread, takes each mutant's baseline from its
        test and starts the longest jobs first. From the job times of the run
        of the release, it should take 22 to 26 minutes on 8 idle cores, but
-       it has not yet been timed end to end.
+       it has not yet been timed end to end. The classifier's lint, structural check, frame-library check, model self-test, tests and planted faults have since joined ``make ci``.
    * - Layout unit by unit
      - ``make pnr`` lays out each unit alone at a small configuration (2
        ports, 4 sites, 8 services, 2 banks of 64 cells), because even there
