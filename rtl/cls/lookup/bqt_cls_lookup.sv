@@ -45,6 +45,7 @@ module bqt_cls_lookup
   localparam int unsigned COS_WORDS = CFG.cos_maps * COS_ENTRIES;
   localparam int unsigned PORT_INDEX_W = index_w(PORTS);
   localparam int unsigned SERVICE_INDEX_W = index_w(SERVICES);
+  localparam int unsigned MAP_INDEX_W = index_w(CFG.cos_maps);
   localparam int unsigned SET_INDEX_W = index_w(SETS);
   localparam int unsigned COS_ADDR_W = index_w(COS_WORDS);
 
@@ -62,9 +63,9 @@ module bqt_cls_lookup
   // ==========================================================================
 
   typedef struct packed {
-    logic                 valid;
-    logic [KEY_W-1:0]     key;
-    logic [SERVICE_W-1:0] service;
+    logic                       valid;
+    logic [KEY_W-1:0]           key;
+    logic [SERVICE_INDEX_W-1:0] service;
   } flow_entry_t;
 
   localparam int unsigned ENTRY_BITS = $bits(flow_entry_t);
@@ -73,14 +74,14 @@ module bqt_cls_lookup
   typedef flow_entry_t [WAYS-1:0] flow_row_t;
 
   typedef struct packed {
-    logic [PTP_TYPES-1:0] ptp_mask;
-    logic [PORT_W-1:0]    express_port;
-    logic [CLASS_W-1:0]   default_class;
-    logic                 red_drop;
-    logic                 color_aware;
-    logic [COS_MAP_W-1:0] cos_map;
-    bqt_cls_trust_e       trust;
-    logic                 enable;
+    logic [PTP_TYPES-1:0]   ptp_mask;
+    logic [PORT_W-1:0]      express_port;
+    logic [CLASS_W-1:0]     default_class;
+    logic                   red_drop;
+    logic                   color_aware;
+    logic [MAP_INDEX_W-1:0] cos_map;
+    bqt_cls_trust_e         trust;
+    logic                   enable;
   } service_t;
 
   localparam int unsigned SERVICE_BITS = $bits(service_t);
@@ -93,11 +94,11 @@ module bqt_cls_lookup
   localparam int unsigned COS_BITS = $bits(cos_t);
 
   typedef struct packed {
-    logic [SERVICE_W-1:0] default_service;
-    logic [PRIO_W-1:0]    default_prio;
-    logic                 pfc_dscp;
-    logic                 miss_drop;
-    bqt_cls_key_mode_e    key_mode;
+    logic [SERVICE_INDEX_W-1:0] default_service;
+    logic [PRIO_W-1:0]          default_prio;
+    logic                       pfc_dscp;
+    logic                       miss_drop;
+    bqt_cls_key_mode_e          key_mode;
   } port_ctrl_t;
 
   // Register bit positions of PORT_CTRL and FLOW_KEY
@@ -108,10 +109,29 @@ module bqt_cls_lookup
   localparam int unsigned CTRL_SERVICE_LSB = 16;
   localparam int unsigned FLOW_VALID_BIT = 31;
 
+  // The service table keeps the low bits of cos_map, so the fields above it
+  // sit lower than in SERVICE
+  localparam int unsigned SVC_MAP_LSB = 3;
+  localparam int unsigned SVC_HIGH_W = SERVICE_BITS - SVC_MAP_LSB - MAP_INDEX_W;
+
   // The set index is the low bits of the CRC, so the table must be a power
   // of two no larger than the CRC's range.
   if (SETS == 0 || (SETS & (SETS - 1)) != 0 || SETS > 2 ** SET_W) begin : g_bad_sets
     $error("bqt_cls_lookup: flow_sets %0d is not a power of two up to %0d", SETS, 2 ** SET_W);
+  end
+
+  // Ports, services and CoS maps are named by the low bits of their fields,
+  // so each table must be a power of two that its field can name.
+  function automatic bit fits_field(int unsigned entries, int unsigned field_w);
+    return entries > 1 && (entries & (entries - 1)) == 0 && entries <= 2 ** field_w;
+  endfunction
+
+  localparam bit PORTS_FIT = fits_field(PORTS, PORT_W);
+  localparam bit SERVICES_FIT = fits_field(SERVICES, SERVICE_W);
+  localparam bit MAPS_FIT = fits_field(CFG.cos_maps, COS_MAP_W);
+
+  if (!PORTS_FIT || !SERVICES_FIT || !MAPS_FIT) begin : g_bad_index
+    $error("bqt_cls_lookup: ports, services or cos_maps not a power of two in its field");
   end
 
   // ==========================================================================
@@ -149,49 +169,51 @@ module bqt_cls_lookup
   localparam int unsigned AT_RESOLVE = 6;
   localparam int unsigned AT_FINISH = 8;
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     SOURCE_DEFAULT,
-    SOURCE_MAP,
-    SOURCE_ZERO
+    SOURCE_MAP
   } source_e;
 
   typedef struct packed {
-    bqt_cls_frame_t        frame;
-    bqt_cls_fields_t       fields;
-    logic [KEY_W-1:0]      key;
-    logic [SET_W-1:0]      hash;
-    logic                  miss_drop;
-    logic [SERVICE_W-1:0]  default_service;
-    logic [PRIO_W-1:0]     prio;
-    logic                  miss;
-    logic [SERVICE_W-1:0]  service;
-    logic                  service_in_range;
-    logic [COS_ADDR_W-1:0] cos_addr;
-    logic                  enable;
-    logic                  color_aware;
-    logic                  red_drop;
-    logic [CLASS_W-1:0]    default_class;
-    logic                  express;
-    logic [PORT_W-1:0]     express_port;
-    source_e               source;
+    bqt_cls_frame_t             frame;
+    bqt_cls_fields_t            fields;
+    logic [KEY_W-1:0]           key;
+    logic [SET_W-1:0]           hash;
+    logic                       miss_drop;
+    logic [SERVICE_INDEX_W-1:0] default_service;
+    logic [PRIO_W-1:0]          prio;
+    logic                       miss;
+    logic [SERVICE_INDEX_W-1:0] service;
+    logic [COS_ADDR_W-1:0]      cos_addr;
+    logic                       enable;
+    logic                       color_aware;
+    logic                       red_drop;
+    logic [CLASS_W-1:0]         default_class;
+    logic                       express;
+    logic [PORT_W-1:0]          express_port;
+    source_e                    source;
   } work_t;
 
-  logic      [ STAGES:1] stage_valid;
-  work_t     [ STAGES:1] stage;
-  work_t     [ STAGES:1] stage_next;
-  work_t                 arrival;
+  logic      [        STAGES:1] stage_valid;
+  work_t     [        STAGES:1] stage;
+  work_t     [        STAGES:1] stage_next;
+  work_t                        arrival;
 
   // Registered outputs of the three tables, one cycle after each read
-  flow_row_t             flow_row_q;
-  service_t              service_q;
-  cos_t                  cos_q;
+  flow_row_t                    flow_row_q;
+  service_t                     service_q;
+  cos_t                         cos_q;
 
   // ==========================================================================
   // Arrival: port registers, key and hash
   // ==========================================================================
 
-  logic      [SET_W-1:0] outer_hash;
-  logic      [SET_W-1:0] inner_hash;
+  logic      [       SET_W-1:0] outer_hash;
+  logic      [       SET_W-1:0] inner_hash;
+  logic      [PORT_INDEX_W-1:0] arrival_port;
+
+  // The key and tuser carry the whole port, the port tables its low bits
+  assign arrival_port = PORT_INDEX_W'(parsed.frame.port);
 
   assign outer_hash = parsed.fields.outer_tag ? key_hash(
       {(KEY_MODE_W + PORT_W)'(0), parsed.fields.outer_vid, VID_W'(0)}
@@ -201,24 +223,16 @@ module bqt_cls_lookup
   ) : '0;
 
   always_comb begin
-    logic              [      PORT_W-1:0] port;
-    logic                                 port_in_range;
-    port_ctrl_t                           ctrl;
-    logic              [      PRIO_W-1:0] dscp_prio;
-    bqt_cls_key_mode_e                    mode;
-    logic              [       VID_W-1:0] outer_vid;
-    logic              [       VID_W-1:0] inner_vid;
-    logic              [PORT_INDEX_W-1:0] port_index;
+    logic              [PORT_W-1:0] port;
+    port_ctrl_t                     ctrl;
+    logic              [PRIO_W-1:0] dscp_prio;
+    bqt_cls_key_mode_e              mode;
+    logic              [ VID_W-1:0] outer_vid;
+    logic              [ VID_W-1:0] inner_vid;
 
-    port          = parsed.frame.port;
-    port_in_range = int'(port) < PORTS;
-    port_index    = PORT_INDEX_W'(port);
-    ctrl          = '0;
-    dscp_prio     = '0;
-    if (port_in_range) begin
-      ctrl      = port_ctrl[port_index];
-      dscp_prio = port_dscp[port_index][parsed.fields.dscp];
-    end
+    port = parsed.frame.port;
+    ctrl = port_ctrl[arrival_port];
+    dscp_prio = port_dscp[arrival_port][parsed.fields.dscp];
 
     // Mode 3 keys and behaves as mode 2
     mode = (ctrl.key_mode == KEY_RESERVED) ? KEY_OUTER_INNER : ctrl.key_mode;
@@ -271,7 +285,6 @@ module bqt_cls_lookup
         end
       end
       work.miss                = !hit;
-      work.service_in_range    = int'(work.service) < SERVICES;
       stage_next[AT_COMPARE+1] = work;
     end
 
@@ -280,15 +293,13 @@ module bqt_cls_lookup
       work_t                     work;
       service_t                  record;
       logic                      ip;
-      logic                      map_in_range;
       logic     [COS_ADDR_W-1:0] pcp_entry;
       logic     [COS_ADDR_W-1:0] dscp_entry;
       logic     [COS_ADDR_W-1:0] tc_entry;
       logic     [COS_ADDR_W-1:0] entry;
       work               = stage[AT_RESOLVE];
-      record             = work.service_in_range ? service_q : '0;
+      record             = service_q;
       ip                 = work.fields.ipv4 || work.fields.ipv6;
-      map_in_range       = int'(record.cos_map) < CFG.cos_maps;
       pcp_entry          = COS_ADDR_W'({work.fields.outer_pcp, work.fields.outer_dei});
       dscp_entry         = COS_ADDR_W'(COS_DSCP_BASE) + COS_ADDR_W'(work.fields.dscp);
       tc_entry           = COS_ADDR_W'(COS_TC_BASE) + COS_ADDR_W'(work.fields.mpls_tc);
@@ -328,11 +339,8 @@ module bqt_cls_lookup
         default: ;
       endcase
 
-      // A map beyond the configured ones reads as a cleared map
       work.cos_addr = '0;
-      if (work.source == SOURCE_MAP && !map_in_range) begin
-        work.source = SOURCE_ZERO;
-      end else if (work.source == SOURCE_MAP) begin
+      if (work.source == SOURCE_MAP) begin
         work.cos_addr = COS_ADDR_W'(record.cos_map) * COS_ADDR_W'(COS_ENTRIES) + entry;
       end
       stage_next[AT_RESOLVE+1] = work;
@@ -368,8 +376,8 @@ module bqt_cls_lookup
 
   assign flow_lookup = stage_valid[AT_FLOW_READ];
   assign flow_lookup_addr = SET_INDEX_W'(stage[AT_FLOW_READ].hash);
-  assign service_lookup = stage_valid[AT_SERVICE_READ] && stage[AT_SERVICE_READ].service_in_range;
-  assign service_lookup_addr = SERVICE_INDEX_W'(stage[AT_SERVICE_READ].service);
+  assign service_lookup = stage_valid[AT_SERVICE_READ];
+  assign service_lookup_addr = stage[AT_SERVICE_READ].service;
   assign cos_lookup = stage_valid[AT_RESOLVE] && stage_next[AT_RESOLVE+1].source == SOURCE_MAP;
   assign cos_lookup_addr = stage_next[AT_RESOLVE+1].cos_addr;
 
@@ -399,14 +407,13 @@ module bqt_cls_lookup
         class_id = cos_q.class_id;
         color    = (cos_q.color == COLOR_RSVD) ? COLOR_RED : cos_q.color;
       end
-      default: ;
     endcase
 
     classified_next             = '0;
     classified_next.frame       = finish.frame;
     classified_next.miss_drop   = finish.miss && finish.miss_drop;
     classified_next.service_off = !finish.enable;
-    classified_next.service     = finish.service;
+    classified_next.service     = SERVICE_W'(finish.service);
     classified_next.class_id    = class_id;
     classified_next.prio        = finish.prio;
     classified_next.color_aware = finish.color_aware;
@@ -512,7 +519,7 @@ module bqt_cls_lookup
   logic                             done_q;
   logic                             error_q;
   logic       [     CSR_DATA_W-1:0] rdata_q;
-  logic       [      SERVICE_W-1:0] staged_service;
+  logic       [SERVICE_INDEX_W-1:0] staged_service;
 
   logic                             start;
   logic                             table_free;
@@ -556,11 +563,11 @@ module bqt_cls_lookup
     ctrl       = port_ctrl[ctrl_port];
     flop_rdata = '0;
     if (sel_q == SEL_CTRL) begin
-      flop_rdata[CTRL_MODE_LSB+:KEY_MODE_W]   = ctrl.key_mode;
-      flop_rdata[CTRL_MISS_BIT]               = ctrl.miss_drop;
-      flop_rdata[CTRL_PFC_BIT]                = ctrl.pfc_dscp;
-      flop_rdata[CTRL_PRIO_LSB+:PRIO_W]       = ctrl.default_prio;
-      flop_rdata[CTRL_SERVICE_LSB+:SERVICE_W] = ctrl.default_service;
+      flop_rdata[CTRL_MODE_LSB+:KEY_MODE_W]         = ctrl.key_mode;
+      flop_rdata[CTRL_MISS_BIT]                     = ctrl.miss_drop;
+      flop_rdata[CTRL_PFC_BIT]                      = ctrl.pfc_dscp;
+      flop_rdata[CTRL_PRIO_LSB+:PRIO_W]             = ctrl.default_prio;
+      flop_rdata[CTRL_SERVICE_LSB+:SERVICE_INDEX_W] = ctrl.default_service;
     end else if (sel_q == SEL_DSCP) begin
       for (int i = 0; i < DSCP_PER_WORD; i++) begin
         flop_rdata[4*i+:PRIO_W] = port_dscp[dscp_port][{dscp_word, 3'(i)}];
@@ -574,7 +581,11 @@ module bqt_cls_lookup
     table_rdata = '0;
     unique case (sel_q)
       SEL_COS:          table_rdata = CSR_DATA_W'(cos_q);
-      SEL_SERVICE:      table_rdata = CSR_DATA_W'(service_q);
+      SEL_SERVICE: begin
+        table_rdata[CSR_DATA_W-1-:SVC_HIGH_W] = service_q[SERVICE_BITS-1-:SVC_HIGH_W];
+        table_rdata[SVC_MAP_LSB+:MAP_INDEX_W] = service_q.cos_map;
+        table_rdata[SVC_MAP_LSB-1:0]          = service_q[SVC_MAP_LSB-1:0];
+      end
       SEL_FLOW_SERVICE: table_rdata = CSR_DATA_W'(entry.service);
       SEL_FLOW_KEY: begin
         table_rdata[FLOW_VALID_BIT] = entry.valid;
@@ -617,7 +628,7 @@ module bqt_cls_lookup
             end
             default: begin
               if (sel_q == SEL_FLOW_SERVICE && write_q) begin
-                staged_service <= wdata_q[SERVICE_W-1:0];
+                staged_service <= wdata_q[SERVICE_INDEX_W-1:0];
               end
               if (table_free || (sel_q == SEL_FLOW_SERVICE && write_q)) begin
                 done_q    <= write_q;
@@ -665,7 +676,7 @@ module bqt_cls_lookup
       port_ctrl[ctrl_port].miss_drop <= wdata_q[CTRL_MISS_BIT];
       port_ctrl[ctrl_port].pfc_dscp <= wdata_q[CTRL_PFC_BIT];
       port_ctrl[ctrl_port].default_prio <= wdata_q[CTRL_PRIO_LSB+:PRIO_W];
-      port_ctrl[ctrl_port].default_service <= wdata_q[CTRL_SERVICE_LSB+:SERVICE_W];
+      port_ctrl[ctrl_port].default_service <= wdata_q[CTRL_SERVICE_LSB+:SERVICE_INDEX_W];
     end else if (flop_write && sel_q == SEL_DSCP) begin
       for (int i = 0; i < DSCP_PER_WORD; i++) begin
         port_dscp[dscp_port][{dscp_word, 3'(i)}] <= wdata_q[4*i+:PRIO_W];
@@ -707,6 +718,7 @@ module bqt_cls_lookup
   // Flow table, four ways a row, one way written under the mask
   flow_entry_t flow_new;
   flow_row_t   flow_wdata;
+  service_t    service_new;
 
   assign flow_new = '{
           valid: wdata_q[FLOW_VALID_BIT],
@@ -714,6 +726,10 @@ module bqt_cls_lookup
           service: staged_service
       };
   assign flow_wdata = {WAYS{flow_new}};
+
+  assign service_new = {
+    wdata_q[CSR_DATA_W-1-:SVC_HIGH_W], wdata_q[SVC_MAP_LSB+:MAP_INDEX_W], wdata_q[SVC_MAP_LSB-1:0]
+  };
 
   bqt_cls_lookup_table #(
       .DEPTH  (SETS),
@@ -746,7 +762,7 @@ module bqt_cls_lookup
       .access_read (csr_read && sel_q == SEL_SERVICE),
       .access_write(csr_write && sel_q == SEL_SERVICE),
       .access_addr (csr_service),
-      .access_wdata(wdata_q[SERVICE_BITS-1:0]),
+      .access_wdata(service_new),
       .access_wmask('1),
       .sweep       (sweeping),
       .sweep_addr  (sweep_count),
@@ -834,6 +850,26 @@ module bqt_cls_lookup
   bqt_cls_lookup_csr_bound :
   assert property (@(posedge clk) disable iff (!rst_n) csr_wait <= 3'd4)
   else $error("bqt_cls_lookup: answer later than five cycles after the request");
+
+  // Every index is a field's low bits, so in range by construction
+  bqt_cls_lookup_port_range :
+  assert property (@(posedge clk) disable iff (!rst_n) parsed.valid |-> int'(arrival_port) < PORTS)
+  else $error("bqt_cls_lookup: port index %0d beyond %0d", arrival_port, PORTS);
+
+  bqt_cls_lookup_service_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      service_lookup |-> int'(service_lookup_addr) < SERVICES)
+  else $error("bqt_cls_lookup: service %0d beyond %0d", service_lookup_addr, SERVICES);
+
+  bqt_cls_lookup_cos_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cos_lookup |-> int'(cos_lookup_addr) < COS_WORDS)
+  else $error("bqt_cls_lookup: CoS word %0d beyond %0d", cos_lookup_addr, COS_WORDS);
+
+  bqt_cls_lookup_result_service :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      classified.valid |-> int'(classified.service) < SERVICES)
+  else $error("bqt_cls_lookup: result service %0d beyond %0d", classified.service, SERVICES);
 `endif
 
 endmodule

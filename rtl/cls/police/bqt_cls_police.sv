@@ -232,13 +232,9 @@ module bqt_cls_police
   logic [SERVICE_INDEX_W-1:0] issue_service;
   logic [         TIME_W-1:0] issue_time;
 
-  // Indices beyond the configuration fall back to entry 0
-  always_comb begin
-    logic [SERVICE_W+CLASS_W-1:0] queue;
-    queue        = {head.service, head.class_id};
-    head_class   = (int'(queue) < POLICERS) ? CLASS_INDEX_W'(queue) : '0;
-    head_service = (int'(head.service) < SERVICES) ? SERVICE_INDEX_W'(head.service) : '0;
-  end
+  // Policers by the low bits of the service
+  assign head_service  = SERVICE_INDEX_W'(head.service);
+  assign head_class    = CLASS_INDEX_W'({head_service, head.class_id});
 
   assign head_policed  = head.reason == CLS_KEPT && !head.express;
   assign issue         = slot_start && !sweep && head_valid;
@@ -533,8 +529,7 @@ module bqt_cls_police
 
   bqt_cls_police_service_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      classified.valid && !classified.express && !classified.miss_drop |->
-      int'(classified.service) < SERVICES)
+      classified.valid |-> int'(classified.service) < SERVICES)
   else $error("bqt_cls_police: service %0d beyond %0d", classified.service, SERVICES);
 
 `endif

@@ -39,7 +39,7 @@ module bqt_cls_regs_port
   // Event stage
   // ==========================================================================
 
-  // Events of ports beyond the configuration are not counted
+  // Counted by the low bits of the port
   logic                event_q;
   logic [ PORT_IW-1:0] event_port_q;
   logic [REASON_W-1:0] event_reason_q;
@@ -50,7 +50,7 @@ module bqt_cls_regs_port
       event_port_q   <= '0;
       event_reason_q <= '0;
     end else begin
-      event_q <= port_stat.valid & (32'(port_stat.port) < PORTS);
+      event_q <= port_stat.valid;
       if (port_stat.valid) begin
         event_port_q   <= PORT_IW'(port_stat.port);
         event_reason_q <= port_stat.reason;
@@ -214,6 +214,10 @@ module bqt_cls_regs_port
   bqt_cls_port_done_with_request :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_done_q |-> csr_req.valid)
   else $error("port counter done without a request");
+
+  bqt_cls_port_event_mapped :
+  assert property (@(posedge clk) disable iff (!rst_n) event_q |-> 32'(event_port_q) < PORTS)
+  else $error("event of a port index beyond the configuration");
 
   bqt_cls_port_clear_mapped :
   assert property (@(posedge clk) disable iff (!rst_n) clear |-> 32'(clear_port) < PORTS)

@@ -98,14 +98,14 @@ module bqt_cls_regs_svc
   // Event stage
   // ==========================================================================
 
-  // Events of services beyond the configuration are not counted
+  // Counted by the low bits of the service
   op_t event_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_q <= '0;
     end else begin
-      event_q.valid <= svc_stat.valid & init_done_q & (32'(svc_stat.service) < SERVICES);
+      event_q.valid <= svc_stat.valid & init_done_q;
       if (svc_stat.valid) begin
         event_q.kind    <= OP_COUNT;
         event_q.service <= SERVICE_IW'(svc_stat.service);
@@ -429,6 +429,11 @@ module bqt_cls_regs_svc
       read_op.valid && write_store_q && read_op.service == write_service_q
       |=> last_valid_q && last_service_q == fetch_q.service)
   else $error("counter read met a write without forwarding");
+
+  bqt_cls_svc_event_mapped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      svc_stat.valid |-> 32'(svc_stat.service) < SERVICES)
+  else $error("service statistic beyond the configuration");
 
   bqt_cls_svc_color_known :
   assert property (@(posedge clk) disable iff (!rst_n) apply_q.valid |-> apply_q.color != 2'd3)
