@@ -637,7 +637,9 @@ policer of queue q. A frame goes express when ptp is set and bit (PTP type) of
 its service's ptp_mask is set. An express frame takes queue ID
 8 x services + express_port (8,192 + p at full size) and color green, and it is
 not policed. It still needs a service that is found or taken by default and
-enabled. Its priority follows section 3.10.
+enabled. Its priority follows section 3.10. The express_port field is used
+whole in both configurations, because it names an egress port of Bequia-TM
+and no table of the classifier.
 
 4. Policing and egress
 ======================

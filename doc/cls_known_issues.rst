@@ -92,10 +92,6 @@ The design issues are given in the following table.
      - Frames and sweep fills on a policer with profile 0 still update its
        stamp. No output shows it, because a write of the policer stamps it
        again when its profile changes.
-   * - Statistics events out of range
-     - A statistics event whose port is beyond the configured ports, or
-       whose service is beyond the configured services, is not counted, and
-       no assertion reports it.
    * - Register answers with an error
      - The register unit returns zero for a lookup or police answer that
        carries an error, whatever data came with it.

@@ -524,8 +524,8 @@ following table, with cycle *p* the cycle in which ``parsed.valid`` is high.
    * - Cycle
      - Work
    * - *p*
-     - PORT_CTRL and PORT_DSCP of the frame's port are read from flops. Key
-       by the port's key mode, CRC-10 of the key, PFC priority.
+     - PORT_CTRL and PORT_DSCP of the frame's port index are read from
+       flops. Key by the port's key mode, CRC-10 of the key, PFC priority.
    * - *p* + 1
      - Flow table read at the set (the low bits of the CRC).
    * - *p* + 2
@@ -632,6 +632,9 @@ use one table in the same cycle, so each table sees one access a cycle.
 
 The wrappers place the flow table in 21 register-file macros of 128 x 64
 (eight sets a macro word), the service table in 4 and the CoS maps in 2.
+At a smaller configuration the service of a flow entry, of PORT_CTRL and of
+the staging register, and the CoS map of a service word, are narrower
+(section 4.5).
 
 4.3 Register access
 -------------------
@@ -712,28 +715,50 @@ zero. ``init_done`` rises in the cycle after the last write. Every service is
 then disabled, every flow entry invalid, every CoS entry class 0 green, and
 every port keys by port only with default service 0 and default priority 0.
 
-4.5 Values beyond the configuration
------------------------------------
+4.5 Index widths
+----------------
 
-Every table index is bounded at every configuration. The fields that can
-name an entry beyond a smaller table read as follows.
+A field that names an entry of a table is stored and used at the index width
+of that table, log2 of its size, so no index can lie beyond its table at any
+configuration. The upper bits of such a register field are dropped at the
+write and read as zero. At full size every index width equals the width of
+its register field. The fields are given in the following table, with their
+widths at full size and in the reduced configuration.
 
 .. list-table::
    :header-rows: 1
-   :widths: 35 65
+   :widths: 35 15 15 35
 
-   * - Case
-     - Result
-   * - Frame port at or above CFG.ports
-     - PORT_CTRL and PORT_DSCP read zero
-   * - Service at or above CFG.services (flow entry or default service)
-     - No read, the record reads zero, so the frame is marked
-       ``service_off``
-   * - CoS map at or above CFG.cos_maps, when the trust mode picks an entry
-     - No read, class 0 and green
+   * - Field
+     - Full
+     - Reduced
+     - Use
+   * - Frame port, as an index
+     - 4
+     - 2
+     - PORT_CTRL and PORT_DSCP. The key and the record carry the whole
+       port
+   * - PORT_CTRL.default_service
+     - 10
+     - 4
+     - Service of a flow table miss
+   * - FLOW_SERVICE staging and the service of a flow entry
+     - 10
+     - 4
+     - Service of a hit
+   * - SERVICE.cos_map
+     - 4
+     - 2
+     - CoS map address, 128 x map + entry
 
-The number of flow sets must be a power of two no larger than 1,024, which
-elaboration checks.
+The service that leaves the lookup is therefore always below CFG.services,
+which the policer and the service counters rely on. The SERVICE field
+express_port is kept whole, because it names a queue of Bequia-TM and no
+table of the classifier.
+
+Elaboration checks that the number of ports, services and CoS maps is each a
+power of two, at least 2 and within its register field, and that the number
+of flow sets is a power of two no larger than 1,024.
 
 4.6 Assertions
 --------------
@@ -756,6 +781,11 @@ The lookup checks the following properties in simulation.
      - A result only 9 cycles after a frame
    * - ``bqt_cls_lookup_frame_kept``
      - The frame record leaves as it came
+   * - ``bqt_cls_lookup_port_range``, ``_service_range``, ``_cos_range``
+     - The port index, the service read address and the CoS read address
+       lie within their tables
+   * - ``bqt_cls_lookup_result_service``
+     - The service of every result lies below CFG.services
    * - ``bqt_cls_lookup_csr_done_pulse``
      - ``done`` lasts one cycle
    * - ``bqt_cls_lookup_csr_done_with_request``
@@ -1051,8 +1081,8 @@ The table below gives the two registers.
      - Bits 20:0: peak level of the policer last read
 
 The captured levels do not yet include frames issued in the last ten cycles
-before the read. A policer write naming a profile at or beyond CFG.profiles
-answers with an error and writes nothing. A policer write fills to the
+before the read. A policer write keeps the low log2(CFG.profiles) bits of
+its profile field, and a read returns them. A policer write fills to the
 bursts of the profile it names, profile 0 included, although the contents of
 profile 0 never affect a color. Every access before ``init_done`` answers
 with an error.
@@ -1112,6 +1142,9 @@ The unit checks the following properties in simulation.
      - No bucket charged below the counted length (tokens never negative)
    * - ``bqt_cls_police_level_bypass_free``
      - No state read of an entry being written back
+   * - ``bqt_cls_police_service_range``
+     - Every classified frame names a service below CFG.services, which the
+       policer indices take as their low bits
    * - ``bqt_cls_police_level_index``, ``_profile``
      - Every policer and profile index within its table
    * - ``bqt_cls_police_csr_bound``
@@ -1380,7 +1413,8 @@ and DROP[r] (k = 1 + r). They are kept as two flop arrays, RX_FRAMES of
 CFG.ports x 32 bits and the outcome counters of CFG.ports x 8 x 32 bits
 (4,096 bits at full size), each with an asynchronous reset. Every
 ``port_stat`` event adds one to RX_FRAMES and one to the outcome counter of
-its reason. Events of a port at or beyond CFG.ports are not counted.
+its reason. An event is counted at the low log2(CFG.ports) bits of its port,
+so a frame of port 9 in the reduced configuration counts at port 1.
 
 The update is a two-cycle read-modify-write, as listed in the following
 table. ``port_stat`` comes at most once a slot, so a read never misses the
@@ -1438,8 +1472,9 @@ words to a macro row), and 16 words of flops at the small configuration.
      - Bytes 239:192, frames 191:160
 
 Every ``svc_stat`` event adds one frame and the event's length to the
-counters of its color. Color 3 counts as red. Events of a service at or
-beyond CFG.services are not counted. Register reads and clears travel through
+counters of its color. Color 3 counts as red. An event is counted at the low
+log2(CFG.services) bits of its service, which the lookup already keeps
+below CFG.services. Register reads and clears travel through
 the same pipeline as the events, as operations in their own right, so every
 operation sees the result of all operations that read the RAM before it. The
 pipeline is given in the following table for an operation that reads the RAM
@@ -1539,8 +1574,10 @@ of ``bqt_regs_apb``, ``bqt_regs_cross`` and the RAM wrapper.
      - At most one statistics event a slot on each input
    * - ``bqt_cls_port_update_spacing``
      - No port counter read while its update is pending
-   * - ``bqt_cls_port_clear_mapped``
-     - A clear names a configured port
+   * - ``bqt_cls_port_event_mapped``, ``bqt_cls_port_clear_mapped``
+     - An event or a clear names a configured port
+   * - ``bqt_cls_svc_event_mapped``
+     - An event names a configured service
    * - ``bqt_cls_svc_quiet_in_sweep``, ``bqt_cls_svc_no_request_in_sweep``,
        ``bqt_cls_svc_sweep_alone``
      - No event, request or counter operation during the sweep
