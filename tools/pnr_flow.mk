@@ -59,9 +59,9 @@ BQT_EQUIV_THREADS ?= 2
 # reference is held to the RTL (golden_x free), since no unit reads past the
 # end of an array (SV-276 in the reference log). Under unset_registers
 # coupled, registers without a reset (flop RAM rows and read data) that pair
-# power up alike in both designs. The dequeue unit needs it, with its own
-# synthesis settings that keep every such register.
-BQT_EQUIV_COUPLED   ?= deq
+# power up alike in both designs. The dequeue unit and the scheduler need
+# it, each with its own synthesis settings that keep every such register.
+BQT_EQUIV_COUPLED   ?= deq sched
 BQT_UNSET            = $(if $(filter $(BQT_UNIT),$(BQT_EQUIV_COUPLED)),coupled)
 
 BQT_PARAMETER     = $(word 1,$(VERILOG_TOP_PARAMS))=$(word 2,$(VERILOG_TOP_PARAMS))
