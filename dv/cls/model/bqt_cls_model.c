@@ -62,6 +62,8 @@ typedef struct {
   uint32_t sets;
   uint32_t profiles;
   uint32_t maps;
+  uint32_t buffer_beats;
+  uint32_t records;
   uint32_t max_frame;
 } sizes_t;
 
@@ -123,8 +125,8 @@ static int model_ready;
 static state_t **snapshots;
 static unsigned snapshot_count;
 
-static const sizes_t size_full = {16u, 1024u, 1024u, 256u, 16u, 9216u};
-static const sizes_t size_reduced = {4u, 16u, 16u, 8u, 4u, 2048u};
+static const sizes_t size_full = {16u, 1024u, 1024u, 256u, 16u, 256u, 128u, 9216u};
+static const sizes_t size_reduced = {4u, 16u, 16u, 8u, 4u, 64u, 16u, 2048u};
 
 static void ensure_ready(void)
 {
@@ -135,14 +137,52 @@ static void ensure_ready(void)
 // Reset
 // ============================================================================
 
-void bqt_cls_model_reset(unsigned int full_size)
+static void reset_sized(const sizes_t *size)
 {
   uint32_t scratch = model.scratch;
 
   memset(&model, 0, sizeof model);
-  model.size = full_size ? size_full : size_reduced;
+  model.size = *size;
   model.scratch = scratch;
   model_ready = 1;
+}
+
+void bqt_cls_model_reset(unsigned int full_size)
+{
+  reset_sized(full_size ? &size_full : &size_reduced);
+}
+
+static int power_of_two(uint32_t value, uint32_t most)
+{
+  return value >= 2u && value <= most && (value & (value - 1u)) == 0u;
+}
+
+// The tables are indexed by whole fields, so each count is a power of two
+// that its field can name. The buffer must hold a frame of maximum length.
+int bqt_cls_model_configure(unsigned int ports, unsigned int services, unsigned int sets,
+                            unsigned int profiles, unsigned int maps, unsigned int buffer_beats,
+                            unsigned int records, unsigned int max_frame)
+{
+  sizes_t size;
+
+  if (!power_of_two(ports, MAX_PORTS) || !power_of_two(services, MAX_SERVICES) ||
+      !power_of_two(sets, MAX_ENTRIES / 4u) || !power_of_two(profiles, MAX_PROFILES) ||
+      !power_of_two(maps, MAX_MAPS))
+    return -1;
+  if (max_frame < RUNT_BYTES || max_frame > LEN_MAX || buffer_beats < (max_frame + 63u) / 64u ||
+      records == 0u || records > buffer_beats)
+    return -1;
+
+  size.ports = ports;
+  size.services = services;
+  size.sets = sets;
+  size.profiles = profiles;
+  size.maps = maps;
+  size.buffer_beats = buffer_beats;
+  size.records = records;
+  size.max_frame = max_frame;
+  reset_sized(&size);
+  return 0;
 }
 
 // ============================================================================
@@ -763,7 +803,7 @@ static uint32_t police(uint32_t service, uint32_t class_id, uint32_t initial, ui
 static uint32_t decide(uint32_t port, uint32_t time, uint32_t reason, uint32_t *qid,
                        uint32_t *prio, uint32_t *color)
 {
-  uint32_t port_index = port % model.size.ports;
+  uint32_t port_index = port & index_mask(model.size.ports);
   uint32_t ctrl = model.port_ctrl[port_index];
   uint32_t length = model.length;
   uint32_t service = 0u;
@@ -823,7 +863,7 @@ int bqt_cls_model_frame(unsigned int port, unsigned int time, unsigned int keep_
   reason = early_reason(model.length, keep_error, mac_error);
   reason = decide(port, time, reason, qid, prio, color);
 
-  counter_port = port % model.size.ports;
+  counter_port = port & index_mask(model.size.ports);
   model.port_count[counter_port][0]++;
   model.port_count[counter_port][reason == REASON_KEPT ? 1u : 1u + reason]++;
 
@@ -877,7 +917,7 @@ int bqt_cls_model_police(unsigned int port, unsigned int time, unsigned int mac_
   ensure_ready();
   *color = GREEN;
   model.now = time;
-  service %= model.size.services;
+  service &= index_mask(model.size.services);
   class_id &= 7u;
   if (initial > RED) initial = RED;
 
@@ -890,7 +930,7 @@ int bqt_cls_model_police(unsigned int port, unsigned int time, unsigned int mac_
     reason = police(service, class_id, initial, color_aware, red_drop, length, time, color);
   }
 
-  counter_port = port % model.size.ports;
+  counter_port = port & index_mask(model.size.ports);
   model.port_count[counter_port][0]++;
   model.port_count[counter_port][reason == REASON_KEPT ? 1u : 1u + reason]++;
   return (int)reason;

@@ -22,6 +22,12 @@ extern "C" {
 // testbench writes SCRATCH to zero through bqt_cls_model_write.
 void bqt_cls_model_reset(unsigned int full_size);
 
+// Core reset into the sizes of a configuration. Returns -1 and changes
+// nothing for sizes that the block cannot be built with.
+int bqt_cls_model_configure(unsigned int ports, unsigned int services, unsigned int sets,
+                            unsigned int profiles, unsigned int maps, unsigned int buffer_beats,
+                            unsigned int records, unsigned int max_frame);
+
 // A completed APB write that got no pslverr
 void bqt_cls_model_write(unsigned int addr, unsigned int data);
 

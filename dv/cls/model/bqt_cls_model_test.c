@@ -840,6 +840,263 @@ static void test_parse_step(void)
   }
 }
 
+// ============================================================================
+// Reduced configuration
+// ============================================================================
+
+#define SMALL_PORTS    4u
+#define SMALL_SERVICES 16u
+#define SMALL_SETS     16u
+#define SMALL_PROFILES 8u
+#define SMALL_MAPS     4u
+#define SMALL_FRAME    2048u
+
+static int configure_small(void)
+{
+  return bqt_cls_model_configure(SMALL_PORTS, SMALL_SERVICES, SMALL_SETS, SMALL_PROFILES,
+                                 SMALL_MAPS, 64u, 16u, SMALL_FRAME);
+}
+
+static int mapped(uint32_t addr)
+{
+  uint32_t value;
+
+  return bqt_cls_model_read(addr, &value) != 0;
+}
+
+static uint32_t write_read(uint32_t addr, uint32_t data)
+{
+  uint32_t value;
+
+  bqt_cls_model_write(addr, data);
+  bqt_cls_model_read(addr, &value);
+  return value;
+}
+
+// Sizes the block cannot be built with are refused and change nothing
+static void test_small_sizes(void)
+{
+  static const uint32_t bad[9][8] = {
+      {3u, 16u, 16u, 8u, 4u, 64u, 16u, 2048u},    {32u, 16u, 16u, 8u, 4u, 64u, 16u, 2048u},
+      {4u, 2048u, 16u, 8u, 4u, 64u, 16u, 2048u},  {4u, 16u, 24u, 8u, 4u, 64u, 16u, 2048u},
+      {4u, 16u, 16u, 512u, 4u, 64u, 16u, 2048u},  {4u, 16u, 16u, 8u, 32u, 64u, 16u, 2048u},
+      {4u, 16u, 16u, 8u, 4u, 31u, 16u, 1985u},    {4u, 16u, 16u, 8u, 4u, 64u, 0u, 2048u},
+      {4u, 16u, 16u, 8u, 4u, 64u, 16u, 13u},
+  };
+  int i;
+
+  CHECK(configure_small() == 0, "reduced sizes refused");
+  for (i = 0; i < 9; i++) {
+    const uint32_t *b = bad[i];
+    CHECK(bqt_cls_model_configure(b[0], b[1], b[2], b[3], b[4], b[5], b[6], b[7]) == -1,
+          "sizes %d taken", i);
+  }
+  CHECK(mapped(BQT_CLS_SERVICE(15)) && !mapped(BQT_CLS_SERVICE(16)),
+        "a refused configuration changed the sizes");
+}
+
+// Each table ends at its reduced size
+static void test_small_map(void)
+{
+  static const uint32_t last[10][2] = {
+      {BQT_CLS_PORT_COUNT(3, 8), BQT_CLS_PORT_COUNT(4, 0)},
+      {BQT_CLS_PORT_CTRL(3), BQT_CLS_PORT_CTRL(4)},
+      {BQT_CLS_PORT_DSCP(3, 7), BQT_CLS_PORT_DSCP(4, 0)},
+      {BQT_CLS_COS(3, 127), BQT_CLS_COS(4, 0)},
+      {BQT_CLS_SERVICE(15), BQT_CLS_SERVICE(16)},
+      {BQT_CLS_FLOW_KEY(63), BQT_CLS_FLOW_SERVICE(64)},
+      {BQT_CLS_PROF_PBS(7), BQT_CLS_PROF_CIR(8)},
+      {BQT_CLS_SPOLICER(15), BQT_CLS_SPOLICER(16)},
+      {BQT_CLS_CPOLICER(127), BQT_CLS_CPOLICER(128)},
+      {BQT_CLS_SVC_RED_BYTES_HI(15), BQT_CLS_SVC_GREEN_FRAMES(16)},
+  };
+  int i;
+
+  configure_small();
+  for (i = 0; i < 10; i++)
+    CHECK(mapped(last[i][0]) && !mapped(last[i][1]), "table %d ends at %05x", i, last[i][1]);
+}
+
+// Fields that name a table entry keep log2(entries) bits, and the rest of
+// the reserved bits read zero
+static void test_small_fields(void)
+{
+  static const uint32_t mask[8][2] = {
+      {BQT_CLS_PORT_CTRL(2), 0x000F007Fu}, {BQT_CLS_SERVICE(9), 0xFFFFFF9Fu},
+      {BQT_CLS_COS(1, 40), 0x0000001Fu},   {BQT_CLS_PORT_DSCP(3, 2), 0x77777777u},
+      {BQT_CLS_SPOLICER(7), 0x00000007u},  {BQT_CLS_CPOLICER(99), 0x00000007u},
+      {BQT_CLS_FLOW_KEY(21), 0xBFFFFFFFu}, {BQT_CLS_PROF_PBS(5), 0xFF1FFFFFu},
+  };
+  uint32_t value;
+  int i;
+  int k;
+
+  configure_small();
+  value = write_read(BQT_CLS_PORT_CTRL(3), 0xAE507AABu);
+  CHECK(value == 0x0000002Bu, "PORT_CTRL %08x", value);
+  value = write_read(BQT_CLS_SERVICE(11), 0x16E26176u);
+  CHECK(value == 0x16E26116u, "SERVICE %08x", value);
+  bqt_cls_model_write(BQT_CLS_FLOW_SERVICE(47), 0xB95F1E72u);
+  bqt_cls_model_write(BQT_CLS_FLOW_KEY(47), 1u);
+  bqt_cls_model_read(BQT_CLS_FLOW_SERVICE(47), &value);
+  CHECK(value == 0x2u, "FLOW_SERVICE %08x", value);
+  bqt_cls_model_read(BQT_CLS_FLOW_KEY(47), &value);
+  CHECK(value == 0x1u, "FLOW_KEY %08x", value);
+  value = write_read(BQT_CLS_SPOLICER(9), 0xFFFFFFFDu);
+  CHECK(value == 5u, "SPOLICER %08x", value);
+
+  for (i = 0; i < 8; i++) {
+    for (k = 0; k < 500; k++) {
+      uint32_t data = next_random();
+      if (mask[i][0] == BQT_CLS_FLOW_KEY(21)) bqt_cls_model_write(BQT_CLS_FLOW_SERVICE(21), data);
+      value = write_read(mask[i][0], data);
+      CHECK(value == (data & mask[i][1]), "%05x written %08x reads %08x", mask[i][0], data, value);
+    }
+  }
+  bqt_cls_model_read(BQT_CLS_FLOW_SERVICE(21), &value);
+  CHECK(value <= 15u, "FLOW_SERVICE %08x", value);
+}
+
+// Frames of tuser ports beyond the table take its low bits for the port
+// tables and counters, and their whole port in the key and tuser
+static void test_small_ports(void)
+{
+  uint8_t frame[100];
+  uint32_t key = BQT_CLS_KEY(0u, 9u, 0u, 0u);
+  uint32_t value;
+  outcome_t out;
+  uint32_t p;
+
+  configure_small();
+  ethernet(frame, sizeof frame, 0, 0u, 0u, 0x0800u);
+  bqt_cls_model_write(BQT_CLS_PORT_CTRL(1), 0x00050050u);
+  bqt_cls_model_write(BQT_CLS_SERVICE(5), 0x00000601u);
+  out = send(frame, sizeof frame, 9u, 10u);
+  CHECK(out.reason == 0 && out.qid == 43u && out.prio == 5u && out.color == 0u,
+        "port 9: reason %d qid %u prio %u color %u", out.reason, out.qid, out.prio, out.color);
+  for (p = 0u; p < SMALL_PORTS; p++) {
+    bqt_cls_model_read(BQT_CLS_PORT_RX_FRAMES(p), &value);
+    CHECK(value == (p == 1u), "RX_FRAMES of port %u: %u", p, value);
+    bqt_cls_model_read(BQT_CLS_PORT_KEPT(p), &value);
+    CHECK(value == (p == 1u), "KEPT of port %u: %u", p, value);
+  }
+
+  // The key of port 9 names port 9, not 1
+  bqt_cls_model_write(BQT_CLS_SERVICE(7), 0x00000401u);
+  bqt_cls_model_write(BQT_CLS_FLOW_SERVICE(BQT_CLS_ENTRY(crc_serial(key) & 15u, 2u)), 7u);
+  bqt_cls_model_write(BQT_CLS_FLOW_KEY(BQT_CLS_ENTRY(crc_serial(key) & 15u, 2u)),
+                      BQT_CLS_FLOW_KEY_VALID_MASK | key);
+  out = send(frame, sizeof frame, 9u, 20u);
+  CHECK(out.reason == 0 && out.qid == 58u, "port 9 through its entry: qid %u", out.qid);
+  out = send(frame, sizeof frame, 1u, 30u);
+  CHECK(out.reason == 0 && out.qid == 43u, "port 1 hit the entry of port 9: qid %u", out.qid);
+  out = send(frame, sizeof frame, 13u, 40u);
+  CHECK(out.reason == 0 && out.qid == 43u, "port 13 hit the entry of port 9: qid %u", out.qid);
+  bqt_cls_model_read(BQT_CLS_PORT_RX_FRAMES(1), &value);
+  CHECK(value == 4u, "RX_FRAMES of port 1 after four frames: %u", value);
+
+  // Default service 367 is service 15
+  bqt_cls_model_write(BQT_CLS_PORT_CTRL(2), 367u << 16);
+  bqt_cls_model_write(BQT_CLS_SERVICE(15), 0x00000801u);
+  out = send(frame, sizeof frame, 6u, 50u);
+  CHECK(out.reason == 0 && out.qid == 124u, "default service 367: reason %d qid %u", out.reason,
+        out.qid);
+}
+
+// Sets, CoS maps, profiles, express queues and the frame limit
+static void test_small_frames(void)
+{
+  uint8_t frame[SMALL_FRAME + 1u];
+  uint32_t l3;
+  uint32_t trial;
+  outcome_t out;
+
+  configure_small();
+  for (trial = 1u; trial < SMALL_SERVICES; trial++)
+    bqt_cls_model_write(BQT_CLS_SERVICE(trial), 1u | ((trial & 7u) << 9));
+  for (trial = 0u; trial < 2000u; trial++) {
+    uint32_t port = random_below(16u);
+    uint32_t outer = random_below(4096u);
+    uint32_t key = BQT_CLS_KEY(1u, port, outer, 0u);
+    uint32_t set = crc_serial(key) & 15u;
+    uint32_t entry = BQT_CLS_ENTRY(set, random_below(4u));
+    uint32_t other = BQT_CLS_ENTRY(set ^ (1u + random_below(15u)), random_below(4u));
+    uint32_t service = 1u + random_below(SMALL_SERVICES - 1u);
+
+    ethernet(frame, 64u, 1, outer, 0u, 0x0800u);
+    bqt_cls_model_write(BQT_CLS_PORT_CTRL(port & 3u), 1u | BQT_CLS_PORT_CTRL_MISS_DROP_MASK);
+    bqt_cls_model_write(BQT_CLS_FLOW_SERVICE(entry), service | (random_below(64u) << 4));
+    bqt_cls_model_write(BQT_CLS_FLOW_KEY(entry), BQT_CLS_FLOW_KEY_VALID_MASK | key);
+    out = send(frame, 64u, port, trial);
+    CHECK(out.reason == 0 && out.qid == 8u * service + (service & 7u),
+          "key %08x set %u: reason %d qid %u, service %u", key, set, out.reason, out.qid, service);
+    bqt_cls_model_write(BQT_CLS_FLOW_KEY(entry), 0u);
+    bqt_cls_model_write(BQT_CLS_FLOW_KEY(other), BQT_CLS_FLOW_KEY_VALID_MASK | key);
+    out = send(frame, 64u, port, trial);
+    CHECK(out.reason == BQT_CLS_DROP_MISS, "key %08x in set %u: reason %d", key, other / 4u,
+          out.reason);
+    bqt_cls_model_write(BQT_CLS_FLOW_KEY(other), 0u);
+  }
+
+  // cos_map 14 is map 2, and class policer 8 x 15 + 6 takes profile 0xF9 as 1
+  configure_small();
+  bqt_cls_model_write(BQT_CLS_PORT_CTRL(0), 15u << 16);
+  bqt_cls_model_write(BQT_CLS_SERVICE(15), 1u | (BQT_CLS_TRUST_PCP << 1) | (14u << 3) | (1u << 7));
+  bqt_cls_model_write(BQT_CLS_COS(2, BQT_CLS_COS_PCP(5, 0)), 6u | (1u << 3));
+  bqt_cls_model_write(BQT_CLS_COS(2, BQT_CLS_COS_PCP(4, 0)), 2u);
+  write_profile(1u, 0u, 0u, 0u, 0u, 0);
+  bqt_cls_model_write(BQT_CLS_CPOLICER(126), 0xF9u);
+  ethernet(frame, 200u, 1, 5u << 13, 0u, 0x0800u);
+  out = send(frame, 200u, 4u, 10u);
+  CHECK(out.reason == 0 && out.qid == 126u && out.prio == 5u && out.color == 2u,
+        "map 2 entry 10: reason %d qid %u prio %u color %u", out.reason, out.qid, out.prio,
+        out.color);
+  ethernet(frame, 200u, 1, 4u << 13, 0u, 0x0800u);
+  out = send(frame, 200u, 8u, 20u);
+  CHECK(out.reason == 0 && out.qid == 122u && out.color == 0u, "map 2 entry 8: qid %u color %u",
+        out.qid, out.color);
+
+  // Express queue 8 x 16 + p
+  bqt_cls_model_write(BQT_CLS_SERVICE(15), 1u | (9u << 12) | (1u << 16));
+  l3 = ethernet(frame, 100u, 0, 0u, 0u, 0x88F7u);
+  frame[l3] = 0x10u;
+  out = send(frame, 100u, 12u, 30u);
+  CHECK(out.reason == 0 && out.qid == 137u && out.color == 0u, "express qid %u color %u", out.qid,
+        out.color);
+
+  // Frame limit
+  ethernet(frame, sizeof frame, 0, 0u, 0u, 0x0800u);
+  out = send(frame, SMALL_FRAME, 0u, 40u);
+  CHECK(out.reason == 0, "%u bytes: reason %d", SMALL_FRAME, out.reason);
+  out = send(frame, SMALL_FRAME + 1u, 0u, 50u);
+  CHECK(out.reason == BQT_CLS_DROP_LONG, "%u bytes: reason %d", SMALL_FRAME + 1u, out.reason);
+}
+
+// A configuration of neither standard size follows the same rules
+static void test_other_size(void)
+{
+  uint8_t frame[4097];
+  uint32_t value;
+  outcome_t out;
+
+  CHECK(bqt_cls_model_configure(8u, 64u, 32u, 16u, 8u, 128u, 32u, 4096u) == 0, "sizes refused");
+  CHECK(mapped(BQT_CLS_PORT_CTRL(7)) && !mapped(BQT_CLS_PORT_CTRL(8)), "PORT_CTRL ends");
+  CHECK(mapped(BQT_CLS_CPOLICER(511)) && !mapped(BQT_CLS_CPOLICER(512)), "CPOLICER ends");
+  value = write_read(BQT_CLS_PORT_CTRL(5), 0xFFFFFFFFu);
+  CHECK(value == 0x003F007Fu, "PORT_CTRL %08x", value);
+  value = write_read(BQT_CLS_SERVICE(63), 0xFFFF0FFFu);
+  CHECK(value == 0xFFFF0FBFu, "SERVICE %08x", value);
+  bqt_cls_model_write(BQT_CLS_PORT_CTRL(5), 63u << 16);
+  bqt_cls_model_write(BQT_CLS_SERVICE(63), 0x00000201u);
+  ethernet(frame, sizeof frame, 0, 0u, 0u, 0x0800u);
+  out = send(frame, 4096u, 13u, 10u);
+  CHECK(out.reason == 0 && out.qid == 505u, "port 13: reason %d qid %u", out.reason, out.qid);
+  out = send(frame, 4097u, 13u, 20u);
+  CHECK(out.reason == BQT_CLS_DROP_LONG, "4,097 bytes: reason %d", out.reason);
+  bqt_cls_model_read(BQT_CLS_PORT_DROP(5, BQT_CLS_DROP_LONG), &value);
+  CHECK(value == 1u, "LONG drops of port 5: %u", value);
+}
+
 int main(void)
 {
   test_hash_formulas();
@@ -859,6 +1116,12 @@ int main(void)
   test_police_step();
   test_police_step_flags();
   test_parse_step();
+  test_small_sizes();
+  test_small_map();
+  test_small_fields();
+  test_small_ports();
+  test_small_frames();
+  test_other_size();
 
   printf("%d checks, %d failed\n", checks, failures);
   if (failures == 0) printf("PASSED\n");
