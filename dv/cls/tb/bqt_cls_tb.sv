@@ -3,7 +3,9 @@
 // Classifier self-checking top-level testbench
 // ============================================================================
 
-module bqt_cls_tb;
+module bqt_cls_tb #(
+    parameter bit SMALL = 1'b0
+);
   import bqt_pkg::DATA_W;
   import bqt_pkg::KEEP_W;
   import bqt_pkg::TUSER_IN_W;
@@ -20,8 +22,10 @@ module bqt_cls_tb;
   // Parameters
   // ==========================================================================
 
-  localparam bqt_cls_cfg_t CFG         = BQT_CLS_CFG_FULL;
+  // The port tables and counters take the low bits of the tuser port
+  localparam bqt_cls_cfg_t CFG         = SMALL ? BQT_CLS_CFG_SMALL : BQT_CLS_CFG_FULL;
   localparam int           PORTS       = CFG.ports;
+  localparam int           WIRE_PORTS  = 1 << PORT_W;
   localparam realtime      CORE_HALF   = 1389ps;
   localparam int           QID_EXPRESS = CFG.services * CLASSES;
 
@@ -127,7 +131,8 @@ module bqt_cls_tb;
     frame_library = new();
     count   = frame_library.load(path);
     if (count <= 0) $fatal(1, "frame library %s not readable", path);
-    $display("TEST %s: %0d frames in %s", test_name, count, path);
+    $display("TEST %s: %0d frames in %s, %s configuration", test_name, count, path,
+             SMALL ? "reduced" : "full");
 
     m_axis_tready = 1'b1;
     power_on();

@@ -84,7 +84,7 @@ int     latency_qualified[int];
 // Ingress driver
 // ============================================================================
 
-bqt_cls_frame upstream[PORTS][$];
+bqt_cls_frame upstream[WIRE_PORTS][$];
 bqt_cls_frame current;
 bqt_cls_frame expected[$];
 int           current_beat;
@@ -92,8 +92,8 @@ int           gap_left;
 int           last_port;
 int           idle_percent;
 bit           ingress_hold;
-bit           port_hold[PORTS];
-bit   [7:0]   upstream_pause[PORTS];
+bit           port_hold[WIRE_PORTS];
+bit   [7:0]   upstream_pause[WIRE_PORTS];
 bit           tuser_noise = 1'b1;
 bit           egress_trace;
 longint       merge_wait_max;
@@ -109,8 +109,8 @@ int           drops_ahead[int];
 // is paused lets the frames of other priorities behind it go first
 function automatic bqt_cls_frame pick_upstream();
   if (ingress_mbps != 0 && ingress_budget < 0) return null;
-  for (int i = 1; i <= PORTS; i++) begin
-    int port = (last_port + i) % PORTS;
+  for (int i = 1; i <= WIRE_PORTS; i++) begin
+    int port = (last_port + i) % WIRE_PORTS;
     bqt_cls_frame f;
     if (upstream[port].size() == 0 || port_hold[port]) continue;
     for (int k = 0; k < upstream[port].size(); k++) begin
@@ -549,7 +549,7 @@ int     watchdog_cycles = 50_000;
 
 function automatic bit work_pending();
   if (current != null || kept_outstanding() != 0) return 1;
-  for (int p = 0; p < PORTS; p++) begin
+  for (int p = 0; p < WIRE_PORTS; p++) begin
     if (upstream[p].size() != 0) return 1;
   end
   return 0;

@@ -12,7 +12,10 @@ package bqt_cls_tb_pkg;
   // Reference model
   // ==========================================================================
 
-  import "DPI-C" function void bqt_cls_model_reset(input int unsigned full_size);
+  import "DPI-C" function int bqt_cls_model_configure(
+      input int unsigned ports, input int unsigned services, input int unsigned sets,
+      input int unsigned profiles, input int unsigned maps, input int unsigned buffer_beats,
+      input int unsigned records, input int unsigned max_frame);
   import "DPI-C" function void bqt_cls_model_write(input int unsigned addr, input int unsigned data);
   import "DPI-C" function int bqt_cls_model_read(input int unsigned addr, output int unsigned data);
   import "DPI-C" function void bqt_cls_model_byte(input byte unsigned value);

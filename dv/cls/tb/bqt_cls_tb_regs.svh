@@ -35,6 +35,12 @@ task automatic apb_access(input bit write, input int addr, input int wdata, outp
   while (apb_busy || !presetn) @(posedge pclk);
   apb_busy = 1;
   if (!apb_chain) @(posedge pclk);
+
+  // A chained setup waits 1 ps for the closing writes of the access before
+  // it, and still comes before the next pclk edge. Within one time step of a
+  // task, the coverage simulator keeps only the first of two non-blocking
+  // writes to a variable, which would leave psel low.
+  if (apb_chain && apb_done_time == $realtime) #1ps;
   apb_chain = 0;
   start   = $realtime;
   psel    <= 1'b1;
@@ -272,6 +278,14 @@ endtask
 // ============================================================================
 
 realtime core_reset_time;
+
+// The model takes the sizes of the configuration under test
+task automatic model_reset();
+  if (bqt_cls_model_configure(CFG.ports, CFG.services, CFG.flow_sets, CFG.profiles, CFG.cos_maps,
+                              CFG.buffer_beats, CFG.records, CFG.max_frame_bytes) != 0) begin
+    $fatal(1, "the model refused the configuration");
+  end
+endtask
 longint  release_cycle;
 longint  ready_cycle;
 bit      ready_seen;
@@ -334,7 +348,7 @@ task automatic core_reset_assert();
   core_state      = CORE_RESET;
   core_reset_time = $realtime;
   flush_frames();
-  bqt_cls_model_reset(1);
+  model_reset();
   services_used.delete();
 endtask
 
@@ -372,7 +386,7 @@ task automatic power_on();
   #100ps;
   rst_n   = 1'b0;
   presetn = 1'b0;
-  bqt_cls_model_reset(1);
+  model_reset();
   repeat (20) @(posedge clk);
   fork
     begin

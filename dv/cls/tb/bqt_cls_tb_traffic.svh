@@ -78,7 +78,7 @@ endtask
 
 function automatic int upstream_frames();
   int total = int'(current != null);
-  for (int p = 0; p < PORTS; p++) total += upstream[p].size();
+  for (int p = 0; p < WIRE_PORTS; p++) total += upstream[p].size();
   return total;
 endfunction
 
@@ -227,4 +227,50 @@ task automatic check_capacity(input int port);
   end
   tready_hold = 0;
   wait_drain();
+endtask
+
+// ============================================================================
+// Directed steps
+// ============================================================================
+
+// Waits for the frames of a step and reports each kept frame still owed at
+// the limit with the tuser it should have carried
+task automatic step_wait(input string step, output bit stuck, input int limit = 4000);
+  longint start = cycle;
+  while ((upstream_frames() != 0 || kept_outstanding() != 0) && cycle - start < limit) @(posedge clk);
+  repeat (50) @(posedge clk);
+  stuck = upstream_frames() != 0 || kept_outstanding() != 0;
+  foreach (expected[i]) begin
+    tb_error($sformatf("%s: frame %0d (%0d bytes, port %0d) not sent within %0d cycles, expected qid %0d prio %0d color %0d",
+                       step, expected[i].id, expected[i].length(), expected[i].port, limit, expected[i].qid,
+                       expected[i].prio, expected[i].color));
+  end
+  if (upstream_frames() != 0) tb_error($sformatf("%s: %0d frames not taken on s_axis", step, upstream_frames()));
+endtask
+
+// A core reset clears a step that left frames behind, and the frames still
+// waiting upstream are dropped with it
+task automatic step_recover();
+  ingress_hold = 1;
+  core_reset();
+  foreach (upstream[p]) upstream[p].delete();
+  ingress_hold = 0;
+  wait_core_ready();
+endtask
+
+// The model's outcome of a frame against the one worked out by the step
+task automatic expect_outcome(input string step, input bqt_cls_frame f, input int reason, input int qid,
+                               input int prio, input int color);
+  bit kept = reason == CLS_KEPT;
+  if (f.reason != reason || (kept && (f.qid != qid || f.prio != prio || f.color != color))) begin
+    tb_error($sformatf("%s: model gave reason %0d qid %0d prio %0d color %0d, expected reason %0d qid %0d prio %0d color %0d",
+                       step, f.reason, f.qid, f.prio, f.color, reason, qid, prio, color));
+  end
+endtask
+
+// A register read against the model and against the step's own value
+task automatic expect_register(input string step, input int addr, input int unsigned want);
+  int data;
+  reg_read(addr, data);
+  if (data != want) tb_error($sformatf("%s: register %05h reads %08h, expected %08h", step, addr, data, want));
 endtask

@@ -27,6 +27,7 @@ module bqt_cls_tm_tb;
   localparam bqt_cls_cfg_t CFG         = BQT_CLS_CFG_FULL;
   localparam bqt_cfg_t     TM_CFG      = BQT_CFG_FULL;
   localparam int           PORTS       = CFG.ports;
+  localparam int           WIRE_PORTS  = 1 << PORT_W;
   localparam realtime      CORE_HALF   = 1389ps;
   localparam int           QID_EXPRESS = CFG.services * CLASSES;
   localparam int           XOFF_DEPTH  = 4096;
