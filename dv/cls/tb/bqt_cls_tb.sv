@@ -114,6 +114,10 @@ module bqt_cls_tb #(
   `include "bqt_cls_test_sweep_race.svh"
   `include "bqt_cls_test_table_writes.svh"
   `include "bqt_cls_test_policer_bounds.svh"
+  `include "bqt_cls_test_port_index.svh"
+  `include "bqt_cls_test_entry_fields.svh"
+  `include "bqt_cls_test_registers.svh"
+  `include "bqt_cls_test_random.svh"
 
   initial begin
     string path;
@@ -154,6 +158,10 @@ module bqt_cls_tb #(
       "sweep_race": fork test_sweep_race(); join
       "table_writes": fork test_table_writes(); join
       "policer_bounds": fork test_policer_bounds(); join
+      "port_index": fork test_port_index(); join
+      "entry_fields": fork test_entry_fields(); join
+      "registers": fork test_registers(); join
+      "random":  fork test_random(); join
       default:   tb_error($sformatf("unknown test %s", test_name));
     endcase
 

@@ -24,7 +24,9 @@ task automatic test_smoke();
   reg_check(reg_service(5));
   reg_check(reg_port_ctrl(2));
 
+  // The largest sizes are cut to the frame limit of the reduced configuration
   measure_start();
+  foreach (sizes[i]) if (sizes[i] > CFG.max_frame_bytes) sizes[i] = CFG.max_frame_bytes;
   for (int p = 0; p < 4; p++) begin
     foreach (sizes[i]) send(sized_frame("ipv4_udp", sizes[i]), p);
   end
