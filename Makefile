@@ -116,6 +116,15 @@ CLS_table_writes_2 := table_writes 2
 CLS_policer_bounds_1 := policer_bounds 1
 CLS_combined_1    := combined 1
 
+# Classifier tests of the reduced configuration: name, test, seed, the
+# testbench parameter and plusargs
+CLS_small_smoke_1        := smoke 1 -GSMALL=1 +APB_RANDOM_STRB
+CLS_small_port_index_1   := port_index 1 -GSMALL=1
+CLS_small_entry_fields_1 := entry_fields 1 -GSMALL=1
+CLS_small_registers_1    := registers 1 -GSMALL=1 +APB_RANDOM_STRB
+CLS_small_random_1       := random 1 -GSMALL=1
+CLS_small_random_2       := random 2 -GSMALL=1
+
 # Full-length classifier runs outside CI: name, test, seed and plusargs
 CLS_LONG_rate_64         := rate 1 +RATE_SIZE=64 +RATE_CYCLES=200000
 CLS_LONG_rate_64_random  := rate 2 +RATE_SIZE=64 +RATE_POLICERS=random +RATE_CYCLES=200000
@@ -130,7 +139,8 @@ CLS_LONG_table_writes    := table_writes 2 +TABLE_WRITES=400
 CLS_LONG_policer_bounds  := policer_bounds 1 +BOUND_CYCLES=2000000 +BOUND_RATE_WINDOW=360000
 
 # Tests that fail today and are listed in the known issues
-KNOWN_FAIL        := top_shaping_1
+KNOWN_FAIL        := top_shaping_1 top_cls_small_port_index_1 top_cls_small_entry_fields_1 \
+                     top_cls_small_registers_1 top_cls_small_random_1 top_cls_small_random_2
 
 UNIT_NAMES := $(patsubst UNIT_%,%,$(filter UNIT_%,$(.VARIABLES)))
 LONG_NAMES := $(patsubst LONG_%,%,$(filter LONG_%,$(.VARIABLES)))
