@@ -8,9 +8,11 @@ Classifier Test Plan
 1.1 Testbench
 -------------
 
-Every top-level test runs the full-size classifier in one self-checking
-testbench. Frames of the frame library (section 5), cut or grown to the length
-that a test asks for, wait in one queue per ingress port. The ingress driver
+Every top-level test runs the classifier in one self-checking testbench, at
+full size or, with the testbench parameter ``SMALL`` set, in the reduced
+configuration. Frames of the frame library (section 5), cut or grown to the
+length that a test asks for, wait in one queue per ``tuser`` port (16 in both
+configurations). The port tables and counters take the low bits of that port. The ingress driver
 takes the ports in turn and offers one whole frame at a time on ``s_axis``,
 back to back or paced to a rate with a 20-byte wire gap per frame, with the
 gaps and idle cycles that a test sets. Beats after a SOP carry a random
@@ -22,7 +24,11 @@ from random values drawn from the test's seed.
 -------------------
 
 A C reference model, written from the Classifier Interface Specification and
-reached over DPI, is given the bytes of each accepted frame in the cycle of its
+reached over DPI, is sized at every core reset from the testbench's
+configuration (ports, services, flow sets, profiles, CoS maps, buffer beats,
+records and frame limit), so that its table sizes, field widths and reserved
+bits follow that configuration. It refuses sizes that the block cannot be
+built with. It is given the bytes of each accepted frame in the cycle of its
 last beat, with that cycle as the policing time. It returns the frame's drop
 reason, queue ID, priority and color. It also takes every completed register
 write that got no ``pslverr`` and predicts every register read.
@@ -37,7 +43,7 @@ of LEVEL_C or LEVEL_P is only required to be at least the model's value.
 Kept frames are expected on ``m_axis`` in arrival order, and dropped frames
 must not appear. At each SOP the timestamp, port, queue ID, priority and color
 in ``m_axis_tuser`` are compared with the model, and an express frame must
-carry a queue ID of 8,192 + p with p below 16 and color green. On every beat
+carry a queue ID of 8 x services + p with p below 16 and color green. On every beat
 the bytes whose ``tkeep`` bit is set, ``tkeep`` itself and ``tlast`` are
 compared with the frame, and ``tuser`` must hold its SOP value. At the end of
 every test each counter of every port, and each counter of every service that
@@ -81,8 +87,9 @@ and 100 MHz, and fails any access that takes longer than 8 ``pclk`` plus 96
 APB reset that cut one off. It expects ``pslverr`` from the address map and
 from what it knows of the core's reset state, and checks ID, STATUS and
 SCRATCH on every read. Writes drive ``pstrb`` all ones, or random values in
-``top_cls_smoke_1``, ``top_cls_lookup_1`` and ``top_cls_resets_1``, where
-the model still takes every write whole. Between an APB reset and the next
+``top_cls_smoke_1``, ``top_cls_lookup_1``, ``top_cls_resets_1``,
+``top_cls_small_smoke_1`` and ``top_cls_small_registers_1``, where the model
+still takes every write whole. Between an APB reset and the next
 read of STATUS that shows ready, a core access may get ``pslverr`` with zero
 data or complete as the model predicts.
 
@@ -136,7 +143,8 @@ frames right behind them. It then
 offers three maximum frames, and the beats taken must equal the 256 beats of
 the buffer plus the three read ahead and the beats of any dropped frame ahead
 of the first kept one. A record or beat that earlier traffic leaked shows as a
-shortfall.
+shortfall. In the reduced configuration the check offers 32 one-beat frames
+against 16 records and three frames of 2,048 bytes against 64 beats.
 
 1.9 Joined testbench
 --------------------
@@ -368,6 +376,61 @@ Runs marked test are in ``make test`` and runs marked long in ``make long``.
        than 1,200 cycles
      - 3.10, 6, 8, C2, C4, C5
      - test
+   * - ``top_cls_small_smoke_1``
+     - As ``top_cls_smoke_1`` in the reduced configuration, with the sizes
+       above 2,048 bytes cut to that limit
+     - As that test
+     - 3.2, 3.11, 5.1, 5.2
+     - test
+   * - ``top_cls_small_port_index_1``
+     - Reduced configuration. An untagged 100-byte frame on ``tuser`` port 9
+       with PORT_CTRL[1] set to 0x0005_0050 and SERVICE[5] to 0x0000_0601.
+       A frame of every ``tuser`` port, each port index on a service of its
+       own. A flow entry keyed on port 9 and outer VID 300, met by frames of
+       ports 1, 5, 9 and 13. IPv4 frames of ports 10 and 14 with their
+       priority from DSCP
+     - The port 9 frame leaves unchanged with queue ID 43, priority 5, green
+       and port 9, and PORT_COUNT[1][0] and PORT_COUNT[1][1] read 1. Each
+       port index counts its four frames, and only port 9 hits its entry.
+       Each outcome is also worked out apart from the model
+     - 3.1, 3.6, 3.7, 3.10, 5.2
+     - test
+   * - ``top_cls_small_entry_fields_1``
+     - Reduced configuration. PORT_CTRL[3] written 0xAE50_7AAB, SERVICE[11]
+       0x16E2_6176, FLOW_SERVICE[47] 0xB95F_1E72 then FLOW_KEY[47] 1,
+       SPOLICER[9] 0xFFFF_FFFD and CPOLICER[127] 0x1234_567B. Frames that
+       miss into default service 367, hit an entry staged with service
+       0x3F9, trust PCP through CoS map 14, and meet a class policer written
+       0xF9
+     - Reads of 0x0000_002B, 0x16E2_6116, 0x2, 0x1, 5 and 3. The frames are
+       taken by service 15, service 9, map 2 and profile 1, which drops the
+       last one red
+     - 3.7, 3.8, 3.9, 4.7, 5.1, 5.3, 5.4
+     - test
+   * - ``top_cls_small_registers_1``
+     - Reduced configuration. Two rounds of random words written in random
+       order to every register and table entry and to the first address
+       past each table, the policers after the profiles, then every address
+       read in random order
+     - Every read against the model. Reserved bits read zero by the field
+       tables of the specification, and addresses past a table get
+       ``pslverr`` and read zero
+     - 5.1 to 5.6
+     - test
+   * - ``top_cls_small_random_1``, ``top_cls_small_random_2``
+     - Reduced configuration (seeds 1 and 2). Random words in every table,
+       with one profile that turns nearly every frame red, and two flow
+       entries for each ``tuser`` port in the key mode of its index. 1,600
+       frames from ``tuser`` ports 0 to 15, tagged with the VIDs of their own
+       entries or of another port of the same index, PTP, or any library
+       frame, at most 2,048 bytes long and 2% with the error bit. Four phases
+       of 100 Gb/s or back to back, with ``m_axis_tready`` low in 0, 40, 80
+       and 10% of cycles
+     - Counters of every port index and service, and the levels of every
+       policer. Frames kept from ports below and above 4, express frames,
+       MISS, SERVICE and RED drops and every color kept. The capacity check
+     - 3.1, 3.5 to 3.11, 4.1 to 4.9, 5.3
+     - test
    * - ``long_cls_rate_64``, ``long_cls_rate_65``, ``long_cls_rate_9216``,
        ``long_cls_rate_mixed``, ``long_cls_mixed_rate``
      - As the rate tests with one policer pair, over 200,000 cycles, of 64,
@@ -462,7 +525,12 @@ a red frame, PTP express over UDP/IPv4 with options, UDP/IPv6 and Ethernet with
 each frame cut just short of its fields, IPv6 DSCP with DSCP-based PFC, drop
 reasons, counters and the capture of byte counters past 2^32, drop precedence
 of the policing step, and the parser and policing steps against the whole frame
-path. The self-test is part of neither ``make test`` nor CI.
+path. In the reduced configuration it checks the sizes that the model refuses,
+the end of each table, the upper bits of each field that names a table entry,
+the port index with the whole port in the key, sets of the low four CRC bits,
+CoS map 14 taken as map 2, express queue 128 + p and the 2,048-byte limit, and
+a few of the same rules in a configuration of neither size. It runs in CI
+before the tests, but ``make test`` does not run it.
 
 5. Frame library
 ================
