@@ -32,8 +32,8 @@ task automatic test_entry_fields();
   expect_register("FLOW_SERVICE[47] staged B95F1E72", reg_flow_service(47),
                   entry_field(flow_word & 'h3FF, CFG.services));
   expect_register("FLOW_KEY[47] written 1", reg_flow_key(47), 1);
-  reg_write(reg_spolicer(9), 'hFFFF_FFFD);
-  expect_register("SPOLICER[9] written FFFFFFFD", reg_spolicer(9), entry_field('hFD, CFG.profiles));
+  reg_write(reg_spolicer(10), 'hFFFF_FFFD);
+  expect_register("SPOLICER[10] written FFFFFFFD", reg_spolicer(10), entry_field('hFD, CFG.profiles));
   reg_write(reg_cpolicer(last_queue), 'h1234_567B);
   expect_register($sformatf("CPOLICER[%0d] written 1234567B", last_queue), reg_cpolicer(last_queue),
                   entry_field('h7B, CFG.profiles));
