@@ -398,7 +398,7 @@ Runs marked test are in ``make test`` and runs marked long in ``make long``.
    * - ``top_cls_small_entry_fields_1``
      - Reduced configuration. PORT_CTRL[3] written 0xAE50_7AAB, SERVICE[11]
        0x16E2_6176, FLOW_SERVICE[47] 0xB95F_1E72 then FLOW_KEY[47] 1,
-       SPOLICER[9] 0xFFFF_FFFD and CPOLICER[127] 0x1234_567B. Frames that
+       SPOLICER[10] 0xFFFF_FFFD and CPOLICER[127] 0x1234_567B. Frames that
        miss into default service 367, hit an entry staged with service
        0x3F9, trust PCP through CoS map 14, and meet a class policer written
        0xF9
