@@ -434,6 +434,11 @@ module bqt_tb;
   longint wire_frames[PORTS];
   bit     [PORTS-1:0] credit_extra;
 
+  // Return delay of 1 to this many cycles after a beat leaves, drawn per
+  // beat, and the next cycle when zero
+  int     credit_delay_most[PORTS];
+  longint credit_due[PORTS][$];
+
   function automatic int keep_bytes(logic [KEEP_W-1:0] keep);
     for (int i = KEEP_W - 1; i >= 0; i--) begin
       if (keep[i] === 1'b1) return i + 1;
@@ -462,13 +467,29 @@ module bqt_tb;
         if (mac_budget[p] >= cost) begin
           void'(mac_fifo[p].pop_front());
           mac_budget[p] -= cost;
-          mac_held[p]--;
           wire_bytes[p] += longint'(bytes);
           if ((entry >> 8) != 0) wire_frames[p]++;
-          pulse[p] = 1'b1;
+          if (credit_delay_most[p] == 0) begin
+            mac_held[p]--;
+            pulse[p] = 1'b1;
+          end else begin
+            automatic longint due = cycle + longint'($urandom_range(credit_delay_most[p] - 1));
+            if (credit_due[p].size() != 0 && due <= credit_due[p][$]) due = credit_due[p][$] + 1;
+            credit_due[p].push_back(due);
+          end
         end
       end else if (mac_budget[p] > 0) begin
         mac_budget[p] = 0;
+      end
+    end
+
+    // Delayed returns, one a cycle in beat order. A beat stays held until its
+    // return, so the limit check above covers credits still on their way.
+    for (int p = 0; p < PORTS; p++) begin
+      if (credit_due[p].size() != 0 && credit_due[p][0] <= cycle) begin
+        void'(credit_due[p].pop_front());
+        mac_held[p]--;
+        pulse[p] = 1'b1;
       end
     end
     for (int p = 0; p < PORTS; p++) bqt_model_mac_held(p, mac_held[p]);
@@ -479,6 +500,7 @@ module bqt_tb;
   task automatic flush_macs();
     for (int p = 0; p < PORTS; p++) begin
       mac_fifo[p].delete();
+      credit_due[p].delete();
       mac_held[p]        = 0;
       mac_budget[p]      = 0;
       port_enabled[p]    = 0;
