@@ -79,6 +79,7 @@ TOP_overhead_race_1 := overhead_race 1
 TOP_prio_map_race_1 := prio_map_race 1
 TOP_credit_read_1 := credit_read 1
 TOP_adm_race_1    := adm_race 1
+TOP_line_rate_exact_1 := line_rate_exact 1
 
 # Full-length runs outside CI: name, test, seed and plusargs
 LONG_line_rate    := line_rate 1 +LR_SIZES=64,65,alternate +LR_MIXES=quad

@@ -6,10 +6,7 @@ Classifier Known Issues
 ==============
 
 The classifier carries the open issues below, each with a line and a reason.
-Five tests of the reduced configuration fail on the two faults of section 1.2
-that they were written for (port index and entry fields). They are listed in
-the Makefile's ``KNOWN_FAIL``, so ``make test`` counts them apart and does not
-fail on them.
+No classifier test is listed as a known failure.
 
 1.1 Release and sign-off
 ------------------------
@@ -50,46 +47,18 @@ The design issues are given in the following table.
 
    * - Issue
      - Reason and status
-   * - Tuser ports past the port tables lost
-     - In the reduced configuration a frame whose ``tuser`` port is 4 or
-       more is lost and not counted, where section 3.1 of the Classifier
-       Interface Specification indexes the port tables and counters by the
-       port's low two bits. Stimulus: PORT_CTRL[1] = 0x0005_0050, SERVICE[5]
-       = 0x0000_0601, an untagged 100-byte frame on port 9. Expected: the
-       frame with queue ID 43, priority 5, green and port 9, and
-       PORT_COUNT[1][0] and PORT_COUNT[1][1] at 1. Seen: no frame, and every
-       PORT_COUNT at 0. Of one frame from each of the 16 ports, only those
-       of ports 0 to 3 leave. ``top_cls_small_port_index_1`` fails on it.
-   * - Entry fields not cut to the reduced tables
-     - Section 5.1 of the specification keeps log2(entries) bits of a field
-       that names a service, a CoS map or a profile, and reserves the rest.
-       In the reduced configuration PORT_CTRL.default_service,
-       SERVICE.cos_map and FLOW_SERVICE keep all their bits. PORT_CTRL[3]
-       written 0xAE50_7AAB reads 0x0250_002B (expected 0x0000_002B),
-       SERVICE[11] written 0x16E2_6176 reads it back unchanged (expected
-       0x16E2_6116), and FLOW_SERVICE[47] staged as 0xB95F_1E72 reads 0x272
-       after FLOW_KEY[47] = 1 (expected 0x2). A frame that misses into
-       default service 367 is lost instead of taking service 15, a flow
-       entry staged with service 0x3F9 loses its frame instead of sending it
-       on service 9, and a service whose cos_map is 14 takes class 0, which
-       entry 10 of none of the four maps holds (queue ID 96, expected
-       102). SPOLICER and CPOLICER keep three bits as they should.
-       ``top_cls_small_entry_fields_1`` and ``top_cls_small_registers_1``
-       fail on it.
-   * - Random traffic in the reduced configuration
-     - With both faults, ``top_cls_small_random_1`` and
-       ``top_cls_small_random_2`` see frames leave out of order, many of
-       them with queue ID 0, and the block sends 1,198 frames where the
-       model keeps 641 (seed 1). The faults have not been told apart in
-       these runs. With every field kept inside the reduced tables and only
-       ports 0 to 3, the same test passed on seeds 1 to 3, which was a
-       trial and is not a test of the Makefile.
    * - Small buffer has four beats of margin
      - With ``m_axis_tready`` high the reduced configuration's buffer holds up
        to 60 of its 64 beats, so a policer that falls about four cycles
        behind can fill it and hold back ``s_axis``. The reduced tests of
        section 1.3 do not measure it at 100 Gb/s with ``m_axis_tready`` high
-       throughout, so the margin is not checked.
+       throughout, so the margin is not checked. In
+       ``top_cls_small_random_1``, which drives random backpressure, a first
+       beat waited up to 304 cycles and ``s_axis_tready`` was held low for
+       360 cycles at a time while ``m_axis_tready`` was high, against a
+       reduced worst-case delay D of 96 cycles. That test does not check the
+       bound, and whether the waits follow earlier backpressure has not been
+       analysed.
    * - Header cleared by ``tkeep``, not by length
      - The buffer clears the header bytes beyond a frame's end by its
        ``tkeep`` rather than by the length L. The two differ only for a frame
@@ -223,8 +192,7 @@ Test Plan gives the tests named here.
        ``top_cls_small_smoke_1``, ``top_cls_small_port_index_1``,
        ``top_cls_small_entry_fields_1``, ``top_cls_small_registers_1``,
        ``top_cls_small_random_1`` and ``top_cls_small_random_2``, with the
-       model sized to match. All but the smoke test fail today (section
-       1.2). No other full-size test runs in the reduced configuration
+       model sized to match. No other full-size test runs in the reduced configuration
        unchanged, because each names services, ports or profiles past the
        reduced tables (``top_cls_lookup_1`` uses services 500 to 531 and
        ports 4 and 5). The rate, latency, backpressure, sweep and raced-write

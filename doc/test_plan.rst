@@ -7,7 +7,8 @@ Bequia-TM Test Plan
 
 Every top-level test runs the full-size block in one self-checking testbench.
 Scapy-built frames enter through an ingress driver with upstream port models,
-and MAC transmit FIFO models return credits at each port's rate. A C reference
+and MAC transmit FIFO models return credits at each port's rate, one cycle or,
+where a test asks for it, 1 to 4 cycles after each beat leaves. A C reference
 model, written from the specification and reached over DPI, predicts every
 frame's egress bytes and order within its queue, every admission decision from
 the occupancy at decision time, the ``pfc_xoff`` levels, the statistics and the
@@ -86,7 +87,12 @@ are named by their Makefile entry.
        ``top_line_rate_3`` (four 25 Gb/s ports, alternating 64 and 65 bytes
        and 9,216 bytes), ``top_line_rate_4`` (16 ports, 64 bytes, every
        service backlogged, service bound), ``top_line_rate_5`` (16 ports,
-       alternating 64 and 65 bytes). In ``make long``, 200,000-cycle windows:
+       alternating 64 and 65 bytes), ``top_line_rate_exact_1`` (16 ports
+       offered exactly their line rates in 65-byte frames after a backlog of
+       48 frames a port, four placements of the 25 and 10 Gb/s ports, rate,
+       MAC idle time while a frame waits and backlog growth per port, credits
+       returned 1 to 4 cycles after each beat leaves). In ``make long``,
+       200,000-cycle windows:
        ``line_rate`` and ``line_rate_mix16`` (64, 65 and alternating sizes on
        four and on 16 ports), ``line_rate_large`` and
        ``line_rate_mix16_large`` (1,518, 9,216 and mixed sizes on four and on

@@ -923,6 +923,7 @@ module bqt_tb;
   `include "bqt_test_prio_map_race.svh"
   `include "bqt_test_credit_read.svh"
   `include "bqt_test_adm_race.svh"
+  `include "bqt_test_line_rate_exact.svh"
 
   initial begin
     string path;
@@ -988,6 +989,7 @@ module bqt_tb;
       "prio_map_race": fork test_prio_map_race(); join
       "credit_read":   fork test_credit_read(); join
       "adm_race":      fork test_adm_race(); join
+      "line_rate_exact": fork test_line_rate_exact(); join
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
