@@ -25,13 +25,13 @@ task automatic random_tables(ref int vids[][$]);
 
   // Port index 0 misses into a disabled service, index 1 into one that
   // sends PTP express and drops red frames on profile 1, and index 2 into
-  // one that keeps them. These three key on tags, so that untagged frames
-  // miss. The last index drops its misses.
+  // one that keeps them. The last index drops its misses. These four key on
+  // tags, so that untagged frames miss.
   for (int p = 0; p < PORTS; p++) begin
     int unsigned word = $urandom;
     word[2] = p == PORTS - 1 || (p > 2 && $urandom_range(3) == 0);
+    if (p < 3 || p == PORTS - 1) word[1:0] = 1 + $urandom_range(2);
     if (p < 3) begin
-      word[1:0] = 1 + $urandom_range(2);
       word      = (word & ~((CFG.services - 1) << 16)) | (special[p] << 16);
     end
     key_mode[p] = word[1:0];
