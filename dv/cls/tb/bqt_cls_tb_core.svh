@@ -79,6 +79,13 @@ int     offer_delay_max;
 int     offer_delay_beats;
 int     offer_delay_frames;
 int     latency_qualified[int];
+longint buffer_written;
+longint buffer_sent;
+longint buffer_dropped;
+int     buffer_peak;
+
+// Most beats written for one frame
+localparam int FRAME_BEATS = (CFG.max_frame_bytes + 63) / 64;
 
 // ============================================================================
 // Ingress driver
@@ -161,6 +168,9 @@ task automatic model_accept(input bqt_cls_frame f);
   count_drops_ahead(f, branched);
   if (measure_on) wire_bytes_in += f.length() + WIRE_GAP;
   latency_qualify(f);
+  if (f.reason != CLS_KEPT && !branched) begin
+    buffer_dropped <= buffer_dropped + (f.beats() < FRAME_BEATS ? f.beats() : FRAME_BEATS);
+  end
   if (f.reason == CLS_KEPT) begin
     if (!branched) expected.push_back(f);
     if (!kept_by_service.exists(f.qid / CLASSES)) kept_by_service[f.qid / CLASSES] = 0;
@@ -195,10 +205,13 @@ always @(posedge clk) begin
   end
 
   if (!rst_n) begin
-    s_axis_tvalid <= 1'b0;
+    s_axis_tvalid  <= 1'b0;
+    buffer_written <= 0;
+    buffer_dropped <= 0;
   end else begin
     if (s_axis_tvalid && s_axis_tready) begin
       beats_in++;
+      if (current_beat < FRAME_BEATS) buffer_written <= buffer_written + 1;
       if (current_beat == 0 && measure_on && cycle - current.offer_cycle > offer_wait_max) begin
         offer_wait_max = cycle - current.offer_cycle;
       end
@@ -358,10 +371,11 @@ endtask
 
 always @(posedge clk) begin
   if (!rst_n) begin
-    out_frame = null;
-    out_beat  = 0;
-    sop_seen  = 0;
-    gap_end   = -1;
+    out_frame   = null;
+    out_beat    = 0;
+    sop_seen    = 0;
+    gap_end     = -1;
+    buffer_sent <= 0;
   end else begin
     if (gap_end >= 0) gap_watch();
     if (m_axis_tvalid === 1'b1 && out_beat == 0 && !sop_seen) begin
@@ -369,6 +383,7 @@ always @(posedge clk) begin
       sop_cycle = cycle;
     end
     if (m_axis_tvalid === 1'b1 && m_axis_tready) begin
+      buffer_sent <= buffer_sent + 1;
       if (out_beat == 0) begin
         out_tuser = m_axis_tuser;
         if (expected.size() == 0 && branches.size() != 0) begin
@@ -430,6 +445,9 @@ task automatic measure_start();
   offer_delay_max    = 0;
   offer_delay_beats  = 0;
   offer_delay_frames = 0;
+  buffer_peak        = 0;
+  recover_first_max  = 0;
+  recover_later_max  = 0;
 endtask
 
 // Hold-back of each beat on s_axis
@@ -438,6 +456,14 @@ bit     beat_blocked;
 longint beat_wait_start;
 bit     beat_in_frame;
 longint last_tlast_cycle = -10;
+
+// Wait of each beat since m_axis_tready last rose or since its offer,
+// whichever came later, kept apart for first and later beats
+int     recover_wait;
+int     recover_first_max;
+int     recover_later_max;
+longint recover_first_cycle;
+longint recover_later_cycle;
 
 // A beat that waited with m_axis_tready high is a pacing wait when it is a
 // frame of one beat offered right after a last beat and waited one cycle.
@@ -465,11 +491,16 @@ always @(posedge clk) begin
     beat_wait     = 0;
     beat_blocked  = 0;
     beat_in_frame = 0;
+    recover_wait  = 0;
   end else begin
     if (measure_on && core_state == CORE_READY) begin
       measured_cycles++;
+      if (buffer_written - buffer_sent - buffer_dropped > buffer_peak) begin
+        buffer_peak = int'(buffer_written - buffer_sent - buffer_dropped);
+      end
       if (s_axis_tvalid && !s_axis_tready) begin
         if (beat_wait == 0 && !beat_blocked) beat_wait_start = cycle;
+        recover_wait = m_axis_tready ? recover_wait + 1 : 0;
         if (m_axis_tready) begin
           beat_wait++;
           holdback_cycles++;
@@ -480,6 +511,15 @@ always @(posedge clk) begin
     end
     if (s_axis_tvalid && s_axis_tready) begin
       if (measure_on && beat_wait != 0 && !beat_blocked) holdback_classify();
+      if (measure_on && beat_in_frame && recover_wait > recover_later_max) begin
+        recover_later_max   = recover_wait;
+        recover_later_cycle = cycle;
+      end
+      if (measure_on && !beat_in_frame && recover_wait > recover_first_max) begin
+        recover_first_max   = recover_wait;
+        recover_first_cycle = cycle;
+      end
+      recover_wait  = 0;
       beat_wait     = 0;
       beat_blocked  = 0;
       beat_in_frame = !s_axis_tlast;
@@ -535,6 +575,9 @@ task automatic report_measures();
            cycle, latency_max, latency_frames, latency_any_max);
   $display("[%0d] first offer to SOP with egress ready: worst %0d cycles (frame of %0d beats) over %0d frames",
            cycle, offer_delay_max, offer_delay_beats, offer_delay_frames);
+  $display("[%0d] beats written and not yet sent or dropped: at most %0d", cycle, buffer_peak);
+  $display("[%0d] wait since the offer or the last rise of m_axis_tready: first beat %0d cycles (accepted at %0d), later beat %0d (at %0d)",
+           cycle, recover_first_max, recover_first_cycle, recover_later_max, recover_later_cycle);
   if (gap_check) begin
     $display("[%0d] egress gap checked on %0d frames, longest %0d idle cycles", cycle, gap_checks, gap_worst);
   end

@@ -28,8 +28,8 @@ function automatic bqt_cls_frame sized_frame(input string prefix, input int leng
   return f;
 endfunction
 
-// Lengths of the rate tests: a fixed size, a spread mix, or maximum frames
-// among 64-byte frames
+// Lengths of the rate tests: a fixed size, a spread mix up to the frame
+// limit, or maximum frames among 64-byte frames
 localparam int LENGTH_MIX   = 0;
 localparam int LENGTH_JUMBO = -1;
 
@@ -46,8 +46,8 @@ function automatic int mixed_length();
     4, 5:    return 128 + $urandom_range(383);
     6:       return 512 + $urandom_range(1006);
     7:       return 1518;
-    8:       return 1519 + $urandom_range(7696);
-    default: return 9216;
+    8:       return 1519 + $urandom_range(CFG.max_frame_bytes - 1520);
+    default: return CFG.max_frame_bytes;
   endcase
 endfunction
 

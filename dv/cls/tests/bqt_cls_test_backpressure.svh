@@ -30,5 +30,6 @@ task automatic test_backpressure();
   tready_hold = 0;
   wait_drain();
   if (gap_checks == 0) tb_error("no egress gap was checked");
+  check_recovery();
   check_counters();
 endtask

@@ -3,15 +3,13 @@
 // Last beat to SOP with the path clear, at every slot phase
 // ============================================================================
 
-localparam int LATENCY_BOUND = 32;
-
 task automatic test_latency();
   int frames = 400;
   int previous_beats = 0;
 
   void'($value$plusargs("LATENCY_FRAMES=%d", frames));
   rate_config(1'b1);
-  set_service(303, 1'b0, TRUST_DEFAULT, 0, 1'b0, 1'b0, 0);
+  set_service(RATE_SERVICE + 3, 1'b0, TRUST_DEFAULT, 0, 1'b0, 1'b0, 0);
 
   // Lone frames far enough apart for the one ahead to have left, then short
   // runs of back-to-back frames
@@ -34,9 +32,10 @@ task automatic test_latency();
   for (int round = 0; round < 4; round++) begin
     int frames_taken;
     int beats_taken;
+    int second = round % 2 && CFG.max_frame_bytes > 4096 ? 4096 : CFG.max_frame_bytes;
     tready_hold = 1;
     send(sized_frame("ipv4_dscp", CFG.max_frame_bytes), 0);
-    send(sized_frame("ipv4_dscp", round % 2 ? 4096 : CFG.max_frame_bytes), 1);
+    send(sized_frame("ipv4_dscp", second), 1);
     stalled_intake(frames_taken, beats_taken);
     tready_hold = 0;
     send(sized_frame("ipv4_dscp", round < 2 ? CFG.max_frame_bytes : 64), 2);

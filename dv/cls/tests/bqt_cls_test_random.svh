@@ -164,4 +164,5 @@ task automatic test_random();
   capacity_setup(13);
   check_capacity(13);
   check_counters();
+  check_recovery();
 endtask
