@@ -125,6 +125,15 @@ CLS_small_entry_fields_1 := entry_fields 1 -GSMALL=1
 CLS_small_registers_1    := registers 1 -GSMALL=1 +APB_RANDOM_STRB
 CLS_small_random_1       := random 1 -GSMALL=1
 CLS_small_random_2       := random 2 -GSMALL=1
+CLS_small_rate_64_1      := rate 1 -GSMALL=1 +RATE_SIZE=64 +RATE_CYCLES=20000
+CLS_small_rate_64_2      := rate 2 -GSMALL=1 +RATE_SIZE=64 +RATE_POLICERS=random +RATE_CYCLES=20000
+CLS_small_rate_65_1      := rate 1 -GSMALL=1 +RATE_SIZE=65 +RATE_CYCLES=20000
+CLS_small_rate_2048_1    := rate 3 -GSMALL=1 +RATE_SIZE=2048 +RATE_CYCLES=20000
+CLS_small_rate_mixed_1   := rate 1 -GSMALL=1 +RATE_SIZE=mixed +RATE_CYCLES=20000
+CLS_small_rate_mixed_2   := rate 2 -GSMALL=1 +RATE_SIZE=mixed +RATE_POLICERS=random +RATE_CYCLES=20000
+CLS_small_mixed_rate_1   := rate 1 -GSMALL=1 +RATE_SIZE=jumbo +RATE_CYCLES=20000
+CLS_small_latency_1      := latency 1 -GSMALL=1
+CLS_small_backpressure_1 := backpressure 1 -GSMALL=1
 
 # Full-length classifier runs outside CI: name, test, seed and plusargs
 CLS_LONG_rate_64         := rate 1 +RATE_SIZE=64 +RATE_CYCLES=200000

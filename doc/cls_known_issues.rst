@@ -47,18 +47,27 @@ The design issues are given in the following table.
 
    * - Issue
      - Reason and status
-   * - Small buffer has four beats of margin
-     - With ``m_axis_tready`` high the reduced configuration's buffer holds up
-       to 60 of its 64 beats, so a policer that falls about four cycles
-       behind can fill it and hold back ``s_axis``. The reduced tests of
-       section 1.3 do not measure it at 100 Gb/s with ``m_axis_tready`` high
-       throughout, so the margin is not checked. In
-       ``top_cls_small_random_1``, which drives random backpressure, a first
-       beat waited up to 304 cycles and ``s_axis_tready`` was held low for
-       360 cycles at a time while ``m_axis_tready`` was high, against a
-       reduced worst-case delay D of 96 cycles. That test does not check the
-       bound, and whether the waits follow earlier backpressure has not been
-       analysed.
+   * - Small buffer has three beats of margin
+     - Section 4.10 of the Classifier Interface Specification bounds the
+       buffer at M + T + 1 beats while ``m_axis_tready`` is high, which is
+       61 of the 64 beats of the reduced configuration. A policer that falls
+       a few cycles behind could therefore fill it and hold back ``s_axis``.
+       The reduced rate tests of section 1.3 run 100 Gb/s with
+       ``m_axis_tready`` high and fail on a held-back beat, on an offer
+       delay above D = 96 cycles and on more than 61 beats written and not
+       yet sent or dropped, beyond the three that egress may read ahead. No
+       beat was held back, the offer delay peaked at 60 cycles and the ports
+       showed at most 33 beats (``top_cls_small_rate_2048_1``). The
+       testbench cannot see the buffer, so it takes a dropped frame's beats
+       as freed at its decision and bounds the buffer only from below. No
+       test slows the policer, so the margin itself is not reached. The long
+       waits seen in ``top_cls_small_random_1`` follow backpressure. The
+       first beat that waits 304 cycles belongs to the capacity check,
+       where egress is held stopped, and it is taken 3 cycles after
+       ``m_axis_tready`` rises. The cycles of ``s_axis_tready`` held back
+       with ``m_axis_tready`` high (358) are a sum over the run. Their
+       longest unbroken stretch was 7 cycles, a first beat waiting for a
+       record right after ``m_axis_tready`` had been low.
    * - Header cleared by ``tkeep``, not by length
      - The buffer clears the header bytes beyond a frame's end by its
        ``tkeep`` rather than by the length L. The two differ only for a frame
@@ -149,8 +158,11 @@ Test Plan gives the tests named here.
        The policer unit testbench checks both ends.
    * - Latency bound checked on clear paths only
      - The 32-cycle bound from a last beat to its SOP is checked only on
-       frames whose path was clear, 341 of the 606 frames sent in
-       ``top_cls_latency_1``.
+       frames whose path was clear, 334 of the 610 frames sent in
+       ``top_cls_latency_1`` and 273 of 491 in ``top_cls_small_latency_1``.
+       The rate tests check it too, but at 64 and 65 bytes the frame ahead
+       is still owed when the next one ends, so at most one frame a run
+       qualifies and ``top_cls_small_rate_64_2`` checks none.
    * - Combined test headroom and checks
      - ``top_cls_combined_1`` sizes Bequia-TM's headroom for 1,200 cycles of
        the testbench's own 16-port merge on top of the classifier's
@@ -163,12 +175,18 @@ Test Plan gives the tests named here.
        exercised in ``top_cls_errors_1``, ``top_cls_latency_1``,
        ``top_cls_backpressure_1``, ``top_cls_smoke_1`` and
        ``top_cls_rate_mix_4``.
-   * - Hold-back after backpressure not bounded by a test
-     - In ``top_cls_backpressure_1`` beats waited up to 3 cycles with
-       ``m_axis_tready`` high after it had been low, within the 3 cycles of
-       section 4.10 of the specification, but no test fails on that bound. A
-       beat that waited while ``m_axis_tready`` was low is left out of the
-       hold-back figures.
+   * - Hold-back after backpressure
+     - ``top_cls_backpressure_1``, ``top_cls_small_backpressure_1``,
+       ``top_cls_small_random_1`` and ``top_cls_small_random_2`` fail when a
+       beat other than a first beat waits more than 3 cycles after
+       ``m_axis_tready`` rises (section 4.10 of the specification), or a
+       first beat more than D. A first beat can also wait for a record while
+       the oldest frame drains, and the specification bounds that wait only
+       through D. Every test saw 3 cycles for a later beat. First beats
+       waited up to 3 cycles in the backpressure tests, 7 in
+       ``top_cls_small_random_1`` and 11 in ``top_cls_small_random_2``. A
+       beat that waited while ``m_axis_tready`` was low is still left out of
+       the hold-back figures.
    * - Read-ahead checked as exactly three beats
      - The specification lets egress read at most three beats ahead, and the
        capacity check requires exactly three.
@@ -180,7 +198,10 @@ Test Plan gives the tests named here.
        ``top_cls_rate_64_1``, ``top_cls_rate_64_2``, ``top_cls_rate_mix_1``,
        ``top_cls_rate_mix_2`` and ``top_cls_rate_mix_3`` check no gap, and a
        frame decided early but held back for up to 32 cycles would go
-       unseen. The check runs only in the rate and backpressure tests.
+       unseen. A frame of 2,048 bytes leaves within the 32 cycles, so the
+       reduced rate tests hardly ever see a frame old enough and do not
+       require one. They checked none, and ``top_cls_small_backpressure_1``
+       checked 896. The check runs only in the rate and backpressure tests.
    * - Counters checked at rest only
      - Counters are read and cleared only when traffic has drained, so a
        clear or a read that meets an increment is not provoked. No test
@@ -188,16 +209,22 @@ Test Plan gives the tests named here.
        wrap, so the capture of a non-zero high word is checked only in the
        model's self-test.
    * - Reduced configuration at the top level
-     - The top-level testbench builds the reduced configuration for
+     - The top-level testbench builds the reduced configuration for 15
+       tests, with the model sized to match. They are
        ``top_cls_small_smoke_1``, ``top_cls_small_port_index_1``,
        ``top_cls_small_entry_fields_1``, ``top_cls_small_registers_1``,
-       ``top_cls_small_random_1`` and ``top_cls_small_random_2``, with the
-       model sized to match. No other full-size test runs in the reduced configuration
-       unchanged, because each names services, ports or profiles past the
-       reduced tables (``top_cls_lookup_1`` uses services 500 to 531 and
-       ports 4 and 5). The rate, latency, backpressure, sweep and raced-write
-       tests therefore run only at full size, and the reduced worst-case
-       delay of 96 cycles is not checked.
+       ``top_cls_small_random_1``, ``top_cls_small_random_2``, the rate
+       tests ``top_cls_small_rate_64_1``, ``top_cls_small_rate_64_2``,
+       ``top_cls_small_rate_65_1``, ``top_cls_small_rate_2048_1``,
+       ``top_cls_small_rate_mixed_1``, ``top_cls_small_rate_mixed_2`` and
+       ``top_cls_small_mixed_rate_1``, ``top_cls_small_latency_1`` and
+       ``top_cls_small_backpressure_1``. The rate, latency and
+       backpressure tests place their services and profiles inside the
+       reduced tables and cut the mixed sizes to 2,048 bytes, and their
+       bounds follow from the configuration (D = 96 cycles, 61 beats). All of
+       them pass. The other tests run only at full size, most of them
+       because they name services, ports or profiles past the reduced tables
+       (``top_cls_lookup_1`` uses services 500 to 531 and ports 4 and 5).
    * - APB corners
      - ``pclk`` is drawn between 25 and 100 MHz, far from the two-thirds
        limit of the register bridge, and each seed runs one frequency.

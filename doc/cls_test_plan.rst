@@ -127,7 +127,18 @@ where section 2 says so.
    * - Offer delay
      - Cycles from a frame's first offer on ``s_axis`` to its SOP on
        ``m_axis``, for frames with ``m_axis_tready`` high over that time.
-       Section 4.10 of the specification bounds it by D = 305 cycles
+       Section 4.10 of the specification bounds it by D = 305 cycles, 96 in
+       the reduced configuration
+   * - Recovery wait
+     - Cycles that a beat waited on ``s_axis`` since its offer or since the
+       last cycle in which ``m_axis_tready`` was low, whichever came later,
+       kept apart for first beats and later beats
+   * - Buffer fill
+     - Beats accepted on ``s_axis`` within the frame limit, less the beats
+       accepted on ``m_axis`` and the beats of dropped frames, counted as
+       freed in the cycle of their last beat. Egress may hold up to three
+       beats more than this count shows, so the count less three is a lower
+       bound on what the buffer holds
    * - Offered rate
      - Wire bytes (frame length plus 20) of the accepted frames over the
        measured cycles
@@ -259,8 +270,9 @@ Runs marked test are in ``make test`` and runs marked long in ``make long``.
      - 100 Gb/s from all 16 ports into one class policer and one service
        policer for 20,000 cycles, of 64, 65 and 9,216 bytes (seeds 1, 1 and
        3)
-     - No held-back beat. Offer delay at most 305 cycles. At least 99 Gb/s
-       offered. Egress gaps
+     - No held-back beat. Offer delay at most 305 cycles. Latency at most 32
+       cycles. Buffer fill at most M + T + 1 = 173 beats beyond the three
+       read ahead. At least 99 Gb/s offered. Egress gaps
      - 3.3, 4.6, 4.9, 4.10, C2
      - test
    * - ``top_cls_rate_64_2``, ``top_cls_rate_mix_2``, ``top_cls_rate_mix_4``
@@ -301,7 +313,8 @@ Runs marked test are in ``make test`` and runs marked long in ``make long``.
        ``m_axis_tready`` low in 50%, 90% and 10% of cycles at random and in
        patterns of 1 high and 1 low, 3 and 7, 40 and 200, for 8,000 cycles
        each. Then 60 mixed frames against 3,000 cycles of stopped egress
-     - Egress gaps, with at least one frame checked
+     - Egress gaps, with at least one frame checked. Recovery wait at most 3
+       cycles for a later beat and at most D for a first beat
      - 3.3, 4.9
      - test
    * - ``top_cls_resets_1``
@@ -428,8 +441,48 @@ Runs marked test are in ``make test`` and runs marked long in ``make long``.
        and 10% of cycles
      - Counters of every port index and service, and the levels of every
        policer. Frames kept from ports below and above 4, express frames,
-       MISS, SERVICE and RED drops and every color kept. The capacity check
+       MISS, SERVICE and RED drops and every color kept. The capacity check.
+       Recovery wait at most 3 cycles for a later beat and at most D = 96
+       for a first beat
      - 3.1, 3.5 to 3.11, 4.1 to 4.9, 5.3
+     - test
+   * - ``top_cls_small_rate_64_1``, ``top_cls_small_rate_65_1``,
+       ``top_cls_small_rate_2048_1``, ``top_cls_small_rate_mixed_1``
+     - As the rate tests with one policer pair in the reduced configuration,
+       from ports 0 to 3 on service 12, of 64, 65 and 2,048 bytes and a
+       mixture from 64 to 2,048 bytes (seeds 1, 1, 3 and 1)
+     - As the rate tests, with an offer delay of at most D = 96 cycles and a
+       buffer fill of at most 61 beats beyond the three read ahead. No frame
+       needs to be gap-checked, because a 2,048-byte frame leaves within the
+       32 cycles of the gap check
+     - 3.3, 4.9, 4.10
+     - test
+   * - ``top_cls_small_rate_64_2``, ``top_cls_small_rate_mixed_2``
+     - As the rate tests with random policers in the reduced configuration,
+       on services 12 to 15 and seven random profiles, of 64 bytes and the
+       mixture (seed 2)
+     - As above
+     - 3.3, 4.9, 4.10
+     - test
+   * - ``top_cls_small_mixed_rate_1``
+     - As ``top_cls_mixed_rate_1`` in the reduced configuration, of 2,048-byte
+       frames among 64-byte frames
+     - As above
+     - 3.3, 4.10
+     - test
+   * - ``top_cls_small_latency_1``
+     - As ``top_cls_latency_1`` in the reduced configuration, with services
+       12 to 15, the mixture cut at 2,048 bytes and frames of 2,048 bytes
+       filling the buffer in the four rounds
+     - Latency at most 32 cycles over at least 200 frames with the path
+       clear. Offer delay at most 96 cycles
+     - 4.9, 4.10
+     - test
+   * - ``top_cls_small_backpressure_1``
+     - As ``top_cls_backpressure_1`` in the reduced configuration, with
+       services 12 to 15 and the mixture cut at 2,048 bytes
+     - As that test
+     - 3.3, 4.9, 4.10
      - test
    * - ``long_cls_rate_64``, ``long_cls_rate_65``, ``long_cls_rate_9216``,
        ``long_cls_rate_mixed``, ``long_cls_mixed_rate``
