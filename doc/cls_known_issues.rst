@@ -26,8 +26,8 @@ following table.
    * - Coverage, cover points and layout not run
      - Line and branch coverage, cover points and layout have not been run on
        the classifier, and its unit testbenches are kept out of ``make
-       coverage``. Its 30 planted faults run in CI (``make mutants-cls``): 25
-       are killed, 3 proved equivalent and 2 waived with reasons in the
+       coverage``. Its 31 planted faults run in CI (``make mutants-cls``): 27
+       are killed, 2 proved equivalent and 2 waived with reasons in the
        table (m10, m11).
    * - No proofs in CI
      - No formal proof of the classifier runs in ``make formal``. A proof of

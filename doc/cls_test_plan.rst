@@ -194,6 +194,27 @@ its arguments.
    * - ``lint-cls``, ``elab-cls``
      - Lint and the structural check of the classifier top, run by ``lint``
        and ``elab``
+   * - ``mutants-cls``
+     - Planted one-line faults of the classifier, each run against its named
+       test (section 1.11)
+
+1.11 Planted faults
+-------------------
+
+The classifier's planted faults are one-line faults in copies of the RTL,
+listed in ``dv/cls/mutants/mutants.tsv`` with their line, old and new text and
+the test that must fail. The first 30 rows were drawn with shuf across the six
+units, half in control logic. A later draw takes only the lines that a change
+added or altered and adds rows, and a row leaves the table only when it does
+not build or its line is gone. A survivor needs a catching test, an
+equivalence proof kept beside the table or one of at most two waivers.
+
+Rows m32 and m33 were drawn from the change that keeps the port, service and
+CoS map fields at their tables' index widths. They run against
+``top_cls_small_random_1`` and ``top_cls_small_entry_fields_1``, because those
+fields are shorter than their register fields only in the reduced
+configuration. Most lines of that change are casts and index selects that no
+operator of the draw applies to, so no planted fault reaches them.
 
 2. Tests
 ========

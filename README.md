@@ -264,7 +264,7 @@ The classifier's figures were measured by the make target named with each.
 | Flow above PIR, 1 ms windows | CIR as green and PIR as green plus yellow within 1% | within 0.06% | `long` (`long_cls_policer_bounds`) |
 | Every kept frame's bytes, order and `tuser`, every drop and its reason, every counter | equal to the model | equal in every classifier test | `test` |
 | Combined run into Bequia-TM with a 4 us upstream response plus the classifier's delay | no lossless drop | none, headroom high-water at most 178 of 452 cells | `test` (`top_cls_combined_1`) |
-| Planted faults (deliberate test bugs in copies of the RTL) | each killed, proved equivalent or waived, at most two waived | 30 rows: 25 killed, 3 proved equivalent, 2 waived | `mutants-cls` |
+| Planted faults (deliberate test bugs in copies of the RTL) | each killed, proved equivalent or waived, at most two waived | 31 rows, run three at a time on the RTL with narrowed index fields: 27 killed, 2 proved equivalent, 2 waived | `mutants-cls` |
 
 Cells, macros and worst slack per unit of the full-size classifier, from one
 `make synth-cls` run at the slow corner with ideal clocks and wires by
