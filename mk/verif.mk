@@ -90,6 +90,11 @@ COV_VERILATOR := verilator --cc --exe --main --timing --assert -Wno-fatal --time
 COV_OPT       := -O1
 COV_UNIT_OPT  := -O0
 COV_OPT_shp   := $(COV_OPT)
+# The classifier's policer unit runs took over 2 minutes each unoptimized,
+# and 24 s at COV_OPT for about the same build time
+COV_OPT_cls_police      := $(COV_OPT)
+COV_OPT_cls_police_2    := $(COV_OPT)
+COV_OPT_cls_police_full := $(COV_OPT)
 # Errors do not stop a run, so a failing test still reaches its verdict and
 # writes its data
 COV_RUN_ARGS  := +verilator+rand+reset+2 +verilator+error+limit+1000000
@@ -110,14 +115,38 @@ COV_FIRST     := top_pause_1 top_reset_domains_1 top_pause_toggle_1 top_line_rat
 COV_ALL        = $(TOP_NAMES:%=top_%) $(patsubst %,unit_%,$(filter-out cls_%,$(UNIT_NAMES)))
 COV_RESULTS    = $(foreach name,$(filter $(COV_ALL),$(COV_FIRST)) $(filter-out $(COV_FIRST),$(COV_ALL)),$(COV_DIR)/$(name).result)
 
+# The classifier is built, merged and reported apart, on rtl/cls/ only, so
+# that its builds run beside the traffic manager's and leave its figures as
+# they are. Its tests named small_ run the reduced configuration, which takes
+# a build of its own. top_cls_combined_1 is left out, because its testbench
+# joins the full traffic manager, whose build alone takes longer than every
+# classifier build and run together.
+COV_CLS_UNITS       := buf egress lookup parse police regs top
+COV_CLS_BIN         := $(COV_DIR)/cls/Vcov
+COV_CLS_SMALL_BIN   := $(COV_DIR)/cls_small/Vcov
+COV_CLS_POINT_FILES := $(wildcard dv/cls/tb/*.svh rtl/cls/*/*.sv)
+COV_CLS_LEFT_OUT    := top_cls_combined_1
+COV_CLS_FIRST       := unit_cls_police unit_cls_police_2 unit_cls_police_full top_cls_policer_bounds_1 \
+                       top_cls_small_registers_1 top_cls_errors_1 top_cls_sweep_race_1 top_cls_resets_1
+# Cover points that no test hits, each in the Classifier Known Issues
+COV_CLS_KNOWN_MISS  :=
+COV_CLS_ALL          = $(filter-out $(COV_CLS_LEFT_OUT),$(CLS_NAMES:%=top_cls_%)) \
+                       $(patsubst %,unit_%,$(filter cls_%,$(UNIT_NAMES)))
+COV_CLS_RESULTS      = $(foreach name,$(filter $(COV_CLS_ALL),$(COV_CLS_FIRST)) \
+                         $(filter-out $(COV_CLS_FIRST),$(COV_CLS_ALL)),$(COV_DIR)/$(name).result)
+
 # Runs start as soon as their binary is built. A binary that fails to build
 # leaves its runs without a result, which the report counts as a failure.
-coverage:
-	@rm -f $(COV_DIR)/*.result $(COV_DIR)/*.dat
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(COV_EXCLUDE)
+# coverage-cls builds, runs and reports the classifier alone.
+COV_JOBS_coverage     = $(COV_TOP_BIN) $(COV_CLS_BIN) $(COV_CLS_SMALL_BIN) $(COV_RESULTS) $(COV_CLS_RESULTS)
+COV_JOBS_coverage-cls = $(COV_CLS_BIN) $(COV_CLS_SMALL_BIN) $(COV_CLS_RESULTS)
+
+coverage coverage-cls:
+	@rm -f $(foreach result,$(filter %.result,$(COV_JOBS_$@)),$(result) $(result:.result=.dat))
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(COV_EXCLUDE) $(COV_CLS_EXCLUDE)
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -k $(if $(COV_JOBS),-j$(COV_JOBS)) \
-	   $(COV_TOP_BIN) $(COV_RESULTS) || true
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-report
+	   $(COV_JOBS_$@) || true
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $@-report
 
 # ============================================================================
 # Coverage builds
@@ -127,7 +156,7 @@ COV_SOURCES   := $(wildcard rtl/*/*.sv rtl/*.f dv/macros/*.v dv/tb/*.sv dv/tb/*.
 COV_EXCLUDE   := $(COV_DIR)/exclude.vlt
 
 # Unit binaries are kept between runs
-.PRECIOUS: $(COV_DIR)/unit_%/Vcov
+.PRECIOUS: $(COV_DIR)/unit_%/Vcov $(COV_DIR)/unit_cls_%/Vcov
 
 # Exclusions
 # Functions that return int or longint are constant functions, run only at
@@ -137,14 +166,29 @@ COV_EXCLUDE   := $(COV_DIR)/exclude.vlt
 # measured. Their cover points stay.
 COV_DV_FILES  := */tests/* */bqt_tb.sv */bqt_tb_pkg.sv */bqt_tb_axis_check.sv */unit/* */macros/* fake*.v
 
+# Exclusion file of the testbench patterns $(1) and the RTL files $(2)
+define cov_exclude
+@mkdir -p $(@D)
+@echo '`verilator_config' > $@
+@for pattern in $(1:%='%'); do echo "coverage_off -file \"$$pattern\""; done >> $@
+@awk 'FNR == 1 { inside = 0 } \
+  /^[[:space:]]*function[[:space:]]+(automatic[[:space:]]+)?(int|integer|longint)([[:space:]]|$$)/ { start = FNR; inside = 1 } \
+  inside && /^[[:space:]]*endfunction/ { printf "coverage_off -file \"*%s\" -lines %d-%d\n", FILENAME, start, FNR; inside = 0 }' \
+  $(2) >> $@
+endef
+
 $(COV_EXCLUDE): $(wildcard rtl/*/*.sv)
-	@mkdir -p $(@D)
-	@echo '`verilator_config' > $@
-	@for pattern in $(COV_DV_FILES:%='%'); do echo "coverage_off -file \"$$pattern\""; done >> $@
-	@awk 'FNR == 1 { inside = 0 } \
-	  /^[[:space:]]*function[[:space:]]+(automatic[[:space:]]+)?(int|integer|longint)([[:space:]]|$$)/ { start = FNR; inside = 1 } \
-	  inside && /^[[:space:]]*endfunction/ { printf "coverage_off -file \"*%s\" -lines %d-%d\n", FILENAME, start, FNR; inside = 0 }' \
-	  $^ >> $@
+	$(call cov_exclude,$(COV_DV_FILES),$^)
+
+# The classifier's testbench files other than its cover points count no
+# lines either
+COV_CLS_EXCLUDE  := $(COV_DIR)/exclude_cls.vlt
+COV_CLS_DV_FILES := $(COV_DV_FILES) */cls/tb/bqt_cls_tb.sv */cls/tb/bqt_cls_tb_pkg.sv */cls/tb/bqt_cls_tb_core.svh \
+                    */cls/tb/bqt_cls_tb_regs.svh */cls/tb/bqt_cls_tb_branch.svh */cls/tb/bqt_cls_tb_traffic.svh \
+                    */cls/tb/bqt_cls_tb_ports.svh
+
+$(COV_CLS_EXCLUDE): $(wildcard rtl/cls/*.sv rtl/cls/*/*.sv)
+	$(call cov_exclude,$(COV_CLS_DV_FILES),$^)
 
 # Compile the C++ of folder $(1) at optimization $(3), in the jobs of this
 # make or in $(4) jobs of its own. The top-level build takes jobs of its own,
@@ -155,20 +199,43 @@ cov_compile = $(MAKE) --no-print-directory -C $(1) -f Vcov.mk $(if $(4),-j$(4)) 
                 OPT_FAST=$(3) OPT_SLOW=-O0 OPT_GLOBAL=$(3) \
                 $(notdir $(2)) >> $(1)/build.log 2>&1 || { tail -20 $(1)/build.log; false; }
 
+# Translate the testbench of top module $(1) with arguments $(2) into the
+# folder of the target
+cov_translate = $(COV_VERILATOR) --top-module $(1) -Mdir $(@D) -o $(@F) $(2) \
+                  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; false; }
+
 $(COV_TOP_BIN): $(COV_SOURCES) $(COV_EXCLUDE)
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@echo "coverage: building the top-level testbench"
-	@$(COV_VERILATOR) --top-module bqt_tb -Mdir $(@D) -o $(@F) $(COV_EXCLUDE) \
-	  -F rtl/bqt_top.f -F dv/macros/macros.f -F dv/tb/bqt_tb.f $(MODEL_C:%=$(CURDIR)/%) rtl/bqt_lint.vlt \
-	  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; false; }
+	@$(call cov_translate,bqt_tb,$(COV_EXCLUDE) -F rtl/bqt_top.f -F dv/macros/macros.f -F dv/tb/bqt_tb.f \
+	  $(MODEL_C:%=$(CURDIR)/%) rtl/bqt_lint.vlt)
 	+@$(call cov_compile,$(@D),$@,$(COV_OPT),$(COV_BUILD_JOBS))
 
 $(COV_DIR)/unit_%/Vcov: $(COV_SOURCES) $(COV_EXCLUDE) $(wildcard dv/unit/*/*)
 	@rm -rf $(@D) && mkdir -p $(@D)
-	@$(COV_VERILATOR) --top-module $(word 2,$(UNIT_$*)) -Mdir $(@D) -o $(@F) $(COV_EXCLUDE) \
-	  -f $(word 1,$(UNIT_$*)) $(wordlist 4,9,$(UNIT_$*)) rtl/bqt_lint.vlt \
-	  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; false; }
+	@$(call cov_translate,$(word 2,$(UNIT_$*)),$(COV_EXCLUDE) -f $(word 1,$(UNIT_$*)) $(wordlist 4,9,$(UNIT_$*)) \
+	  rtl/bqt_lint.vlt)
 	+@$(call cov_compile,$(@D),$@,$(or $(COV_OPT_$*),$(COV_UNIT_OPT)))
+
+# The classifier's top-level builds, full and reduced, compile in the jobs of
+# this make. With jobs of their own they would slow the traffic manager's
+# build, which every one of its runs waits for.
+COV_CLS_SOURCES := $(wildcard rtl/common/*.sv rtl/regs/*.sv rtl/cls/*.sv rtl/cls/*/*.sv rtl/bqt_cls_top.f \
+                     dv/macros/*.v dv/tb/bqt_tb_axis_check.sv dv/cls/tb/* dv/cls/tests/*.svh dv/cls/model/*)
+
+$(COV_CLS_BIN) $(COV_CLS_SMALL_BIN): $(COV_CLS_SOURCES) $(COV_CLS_EXCLUDE)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@echo "coverage: building the classifier testbench$(if $(filter $(COV_CLS_SMALL_BIN),$@), at the reduced configuration)"
+	@$(call cov_translate,bqt_cls_tb,$(COV_CLS_EXCLUDE) $(if $(filter $(COV_CLS_SMALL_BIN),$@),-GSMALL=1) \
+	  -F rtl/bqt_cls_top.f -F dv/macros/macros.f -F dv/cls/tb/bqt_cls_tb.f $(MODEL_CLS_C:%=$(CURDIR)/%) \
+	  rtl/bqt_cls_lint.vlt)
+	+@$(call cov_compile,$(@D),$@,$(COV_OPT))
+
+$(COV_DIR)/unit_cls_%/Vcov: $(COV_CLS_SOURCES) $(COV_CLS_EXCLUDE) $(wildcard dv/cls/unit/*/*)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@$(call cov_translate,$(word 2,$(UNIT_cls_$*)),$(COV_CLS_EXCLUDE) -f $(word 1,$(UNIT_cls_$*)) \
+	  $(wordlist 4,9,$(UNIT_cls_$*)) rtl/bqt_cls_lint.vlt)
+	+@$(call cov_compile,$(@D),$@,$(or $(COV_OPT_cls_$*),$(COV_UNIT_OPT)))
 
 # ============================================================================
 # Coverage runs
@@ -197,46 +264,92 @@ $(COV_DIR)/top_%.result: $(COV_TOP_BIN)
 $(COV_DIR)/unit_%.result: $(COV_DIR)/unit_%/Vcov
 	@$(call cov_run,unit_$*,$< +verilator+seed+$(word 3,$(UNIT_$*)))
 
+# Classifier test $(2) on the binary $(1). The configuration parameter is
+# the build's, not the run's.
+cov_cls_command = $(1) +TEST=$(word 1,$(CLS_$(2))) +verilator+seed+$(word 2,$(CLS_$(2))) \
+                  $(filter-out -G%,$(wordlist 3,9,$(CLS_$(2))))
+
+$(COV_DIR)/top_cls_%.result: $(COV_CLS_BIN)
+	@$(call cov_run,top_cls_$*,$(call cov_cls_command,$<,$*),PASSED)
+
+$(COV_DIR)/top_cls_small_%.result: $(COV_CLS_SMALL_BIN)
+	@$(call cov_run,top_cls_small_$*,$(call cov_cls_command,$<,small_$*),PASSED)
+
 # ============================================================================
 # Coverage report
 # ============================================================================
 
-# Merge and report on rtl/ only. A known failure must fail here too and still
-# write its data, and every other run must pass.
+# Merge the runs $(2) into the files named $(1)merged, and report the units
+# $(3) of the folder $(4) and the cover points of the files $(5). The units
+# $(6) are each held to the goal as well as the whole folder. A known failure
+# must fail here too and still write its data, and every other run must pass.
+# The cover points $(7) are listed as never hit in the known issues, and the
+# report fails if one of them is hit or another is never hit.
+define cov_report
+@command -v lcov > /dev/null || { echo "coverage: lcov is not installed"; exit 1; }
+@$(if $(wildcard $(2:%=$(COV_DIR)/%.dat)),true,echo "coverage: no coverage data"; exit 1)
+@verilator_coverage --write $(COV_DIR)/$(1)merged.dat $(wildcard $(2:%=$(COV_DIR)/%.dat))
+@verilator_coverage --write-info $(COV_DIR)/$(1)merged.info $(COV_DIR)/$(1)merged.dat
+@rm -rf $(COV_DIR)/$(1)annotate
+@verilator_coverage --annotate $(COV_DIR)/$(1)annotate --annotate-all $(COV_DIR)/$(1)merged.dat > /dev/null
+@printf '%-8s %22s %22s\n' unit lines branches
+@for unit in $(3) all; do \
+   pattern="*$(4)/$$unit/*"; [ $$unit = all ] && pattern="*$(4)/*"; \
+   lcov --quiet --ignore-errors unused,empty --branch-coverage --extract $(COV_DIR)/$(1)merged.info "$$pattern" \
+     -o $(COV_DIR)/$(1)$$unit.info > /dev/null 2>&1; \
+   lcov --summary $(COV_DIR)/$(1)$$unit.info --branch-coverage 2>/dev/null | awk -v unit=$$unit ' \
+     /lines\.+:/    { lines = $$2 " " $$3 " " $$4 " " $$5 ")" } \
+     /branches\.+:/ { branches = $$2 " " $$3 " " $$4 " " $$5 ")" } \
+     END { printf "%-8s %22s %22s\n", unit, lines, branches }'; \
+ done
+@$(PYTHON) dv/tb/cover_report.py --data $(COV_DIR)/$(1)merged.dat $(5) > $(COV_DIR)/$(1)cover.txt; \
+ echo $$? > $(COV_DIR)/$(1)cover.status; \
+ grep "^cover:" $(COV_DIR)/$(1)cover.txt
+@fails=0; for name in $(2); do \
+   state=$$(cat $(COV_DIR)/$$name.result 2>/dev/null || echo "did not run"); \
+   if [[ " $(KNOWN_FAIL) $(COV_KNOWN_FAIL) " == *" $$name "* ]]; then \
+     if [ "$$state" = fail ]; then echo "$$name: fail (known issue)"; \
+     else echo "$$name: $$state, but listed as a known failure"; fails=$$((fails + 1)); fi; \
+   elif [ "$$state" != pass ]; then echo "$$name: $$state"; fails=$$((fails + 1)); fi; \
+ done; \
+ below=0; for unit in $(6); do \
+   values=$$(lcov --summary $(COV_DIR)/$(1)$$unit.info --branch-coverage 2>/dev/null \
+     | awk '/(lines|branches)\.+:/ { sub("%", "", $$2); print $$2 }'); \
+   if [ $$(echo $$values | wc -w) -ne 2 ]; then \
+     echo "coverage: no line and branch summary for $(4)/$$unit/"; below=$$((below + 1)); continue; \
+   fi; \
+   echo $$values | awk -v g=$(COV_GOAL) '{ exit !($$1 < g || $$2 < g) }' && \
+     { echo "coverage: $(4)/$$unit/ below the goal"; below=$$((below + 1)); }; \
+ done; \
+ total=$$(lcov --summary $(COV_DIR)/$(1)all.info --branch-coverage 2>/dev/null \
+   | awk '/(lines|branches)\.+:/ { sub("%", "", $$2); print $$2 }'); \
+ [ $$(echo $$total | wc -w) -eq 2 ] || { echo "coverage: no line and branch summary for $(4)/"; exit 1; }; \
+ echo "coverage: $$(echo $$total | awk '{ printf "%s%% of lines and %s%% of branches", $$1, $$2 }') in $(4)/," \
+   "goal $(COV_GOAL)%, $$fails failed runs"; \
+ for value in $$total; do awk -v v=$$value -v g=$(COV_GOAL) 'BEGIN { exit !(v < g) }' && exit 1; done; \
+ test $$fails -eq 0 && test $$below -eq 0 && $(if $(7),awk -v known="$(7)" ' \
+   BEGIN { count = split(known, list, " "); for (i = 1; i <= count; i++) listed[list[i]] = 1 } \
+   /^cover: [0-9]+ points/ { summary = 1; absent = $$7 } \
+   /^cover: .* never hit$$/ { if ($$2 in listed) { missed[$$2] = 1; print "cover: " $$2 " never hit (known issue)" } else bad++ } \
+   END { for (name in listed) if (!(name in missed)) { print "cover: " name " hit although listed as never hit"; bad++ } \
+     exit !summary || absent != 0 || bad != 0 }' $(COV_DIR)/$(1)cover.txt,test "$$(cat $(COV_DIR)/$(1)cover.status)" = 0)
+endef
+
+.PHONY: coverage-cls coverage-tm-report coverage-cls-report
+
+# The traffic manager's report comes first, then the classifier's
 coverage-report:
-	@command -v lcov > /dev/null || { echo "coverage: lcov is not installed"; exit 1; }
-	@$(if $(wildcard $(COV_ALL:%=$(COV_DIR)/%.dat)),true,echo "coverage: no coverage data"; exit 1)
-	@verilator_coverage --write $(COV_DIR)/merged.dat $(wildcard $(COV_ALL:%=$(COV_DIR)/%.dat))
-	@verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat
-	@rm -rf $(COV_DIR)/annotate
-	@verilator_coverage --annotate $(COV_DIR)/annotate --annotate-all $(COV_DIR)/merged.dat > /dev/null
-	@printf '%-8s %22s %22s\n' unit lines branches
-	@for unit in $(COV_UNITS) all; do \
-	   pattern="*rtl/$$unit/*"; [ $$unit = all ] && pattern="*rtl/*"; \
-	   lcov --quiet --ignore-errors unused,empty --branch-coverage --extract $(COV_DIR)/merged.info "$$pattern" \
-	     -o $(COV_DIR)/$$unit.info > /dev/null 2>&1; \
-	   lcov --summary $(COV_DIR)/$$unit.info --branch-coverage 2>/dev/null | awk -v unit=$$unit ' \
-	     /lines\.+:/    { lines = $$2 " " $$3 " " $$4 " " $$5 ")" } \
-	     /branches\.+:/ { branches = $$2 " " $$3 " " $$4 " " $$5 ")" } \
-	     END { printf "%-8s %22s %22s\n", unit, lines, branches }'; \
-	 done
-	@$(PYTHON) dv/tb/cover_report.py --data $(COV_DIR)/merged.dat $(COV_POINT_FILES) > $(COV_DIR)/cover.txt; \
-	 echo $$? > $(COV_DIR)/cover.status; \
-	 grep "^cover:" $(COV_DIR)/cover.txt
-	@fails=0; for name in $(COV_ALL); do \
-	   state=$$(cat $(COV_DIR)/$$name.result 2>/dev/null || echo "did not run"); \
-	   if [[ " $(KNOWN_FAIL) $(COV_KNOWN_FAIL) " == *" $$name "* ]]; then \
-	     if [ "$$state" = fail ]; then echo "$$name: fail (known issue)"; \
-	     else echo "$$name: $$state, but listed as a known failure"; fails=$$((fails + 1)); fi; \
-	   elif [ "$$state" != pass ]; then echo "$$name: $$state"; fails=$$((fails + 1)); fi; \
-	 done; \
-	 total=$$(lcov --summary $(COV_DIR)/all.info --branch-coverage 2>/dev/null \
-	   | awk '/(lines|branches)\.+:/ { sub("%", "", $$2); print $$2 }'); \
-	 [ $$(echo $$total | wc -w) -eq 2 ] || { echo "coverage: no line and branch summary for rtl/"; exit 1; }; \
-	 echo "coverage: $$(echo $$total | awk '{ printf "%s%% of lines and %s%% of branches", $$1, $$2 }') in rtl/," \
-	   "goal $(COV_GOAL)%, $$fails failed runs"; \
-	 for value in $$total; do awk -v v=$$value -v g=$(COV_GOAL) 'BEGIN { exit !(v < g) }' && exit 1; done; \
-	 test $$fails -eq 0 && test "$$(cat $(COV_DIR)/cover.status)" = 0
+	@status=0; \
+	 $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-tm-report || status=1; \
+	 $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-cls-report || status=1; \
+	 exit $$status
+
+coverage-tm-report:
+	$(call cov_report,,$(COV_ALL),$(COV_UNITS),rtl,$(COV_POINT_FILES),,)
+
+coverage-cls-report:
+	@echo "coverage: classifier"
+	$(call cov_report,cls_,$(COV_CLS_ALL),$(COV_CLS_UNITS),rtl/cls,$(COV_CLS_POINT_FILES),$(COV_CLS_UNITS),$(COV_CLS_KNOWN_MISS))
 
 # ============================================================================
 # Formal proofs
@@ -314,6 +427,6 @@ CI_FIRST    = $(FORMAL_DIR)/bqt_qm@view.result $(FORMAL_DIR)/bqt_qm@view2.result
               $(LOG)/top_dwrr_overdraft_1.result $(LOG)/top_line_rate_4.result $(LOG)/top_ingress_rate_1.result
 CI_ALL      = $(FORMAL_RESULTS) $(MUTANT_RESULTS) $(RESULTS)
 CI_RESULTS  = $(filter $(CI_ALL),$(CI_FIRST)) $(filter-out $(CI_FIRST),$(CI_ALL))
-CI_COVERAGE = $(COV_TOP_BIN) $(COV_RESULTS)
+CI_COVERAGE = $(COV_TOP_BIN) $(COV_CLS_BIN) $(COV_CLS_SMALL_BIN) $(COV_RESULTS) $(COV_CLS_RESULTS)
 
 .DEFAULT_GOAL := $(VERIF_DEFAULT_GOAL)
