@@ -96,6 +96,7 @@ module bqt_cls_tb #(
   `include "bqt_cls_tb_regs.svh"
   `include "bqt_cls_tb_branch.svh"
   `include "bqt_cls_tb_traffic.svh"
+  `include "bqt_cls_tb_cover.svh"
 
   // ==========================================================================
   // Tests
