@@ -114,6 +114,8 @@ CLS_resets_1      := resets 1 +APB_RANDOM_STRB
 CLS_sweep_race_1  := sweep_race 1
 CLS_table_writes_1 := table_writes 1
 CLS_table_writes_2 := table_writes 2
+CLS_table_races_1 := table_races 1
+CLS_counter_races_1 := counter_races 1
 CLS_policer_bounds_1 := policer_bounds 1
 CLS_combined_1    := combined 1
 

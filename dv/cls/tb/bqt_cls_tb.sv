@@ -114,6 +114,8 @@ module bqt_cls_tb #(
   `include "bqt_cls_test_resets.svh"
   `include "bqt_cls_test_sweep_race.svh"
   `include "bqt_cls_test_table_writes.svh"
+  `include "bqt_cls_test_table_races.svh"
+  `include "bqt_cls_test_counter_races.svh"
   `include "bqt_cls_test_policer_bounds.svh"
   `include "bqt_cls_test_port_index.svh"
   `include "bqt_cls_test_entry_fields.svh"
@@ -158,6 +160,8 @@ module bqt_cls_tb #(
       "resets":  fork test_resets(); join
       "sweep_race": fork test_sweep_race(); join
       "table_writes": fork test_table_writes(); join
+      "table_races": fork test_table_races(); join
+      "counter_races": fork test_counter_races(); join
       "policer_bounds": fork test_policer_bounds(); join
       "port_index": fork test_port_index(); join
       "entry_fields": fork test_entry_fields(); join
