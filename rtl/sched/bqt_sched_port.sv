@@ -43,12 +43,16 @@ module bqt_sched_port
 
   localparam int unsigned PIDX_W = index_width(CFG.ports);
 
-  // Readiness limits, urgency horizon and rate window
+  // Readiness limits, urgency horizon, rate window and the least gap between
+  // two cell reads of a port
   localparam int unsigned READY_DESCS = 2;
   localparam int unsigned READY_CELLS = 3;
   localparam int unsigned HORIZON = 16;
   localparam int unsigned WINDOW = 256;
+  localparam int unsigned READ_GAP = 4;
+  localparam int unsigned RANK_SHIFT = 2;
   localparam int unsigned HORIZON_SHIFT = $clog2(WINDOW / HORIZON);
+  localparam int unsigned STARTS_MAX = WINDOW / READ_GAP;
 
   localparam int unsigned DESC_COUNT_W = $clog2(CFG.desc_depth + 1);
   localparam int unsigned CELL_COUNT_W = FRAME_CELLS_W + DESC_COUNT_W;
@@ -57,6 +61,7 @@ module bqt_sched_port
   localparam int unsigned WINDOW_W = $clog2(WINDOW);
   localparam int unsigned RATE_W = WINDOW_W + 1;
   localparam int unsigned URGENT_W = CELL_SUM_W + HORIZON_SHIFT;
+  localparam int unsigned STARTS_W = $clog2(STARTS_MAX + 1);
 
   localparam logic [DESC_COUNT_W-1:0] DESC_DEPTH = DESC_COUNT_W'(CFG.desc_depth);
   localparam logic [DESC_SUM_W-1:0] DESC_LIMIT = DESC_SUM_W'(READY_DESCS);
@@ -118,37 +123,77 @@ module bqt_sched_port
   end
 
   // ==========================================================================
-  // Port rate from credit returns
+  // Port rate from credit returns, frame rate from frame starts
   // ==========================================================================
 
-  logic [ WINDOW_W-1:0]             window_cycle;
-  logic [CFG.ports-1:0]             credit_q;
-  logic [CFG.ports-1:0][RATE_W-1:0] window_beats;
-  logic [CFG.ports-1:0][RATE_W-1:0] rate;
-  logic [CFG.ports-1:0][RATE_W-1:0] rate_next;
-  logic                             window_end;
+  logic [ WINDOW_W-1:0]               window_cycle;
+  logic [CFG.ports-1:0]               credit_q;
+  logic [CFG.ports-1:0]               started;
+  logic [CFG.ports-1:0][  RATE_W-1:0] window_beats;
+  logic [CFG.ports-1:0][STARTS_W-1:0] window_starts;
+  logic [CFG.ports-1:0][  RATE_W-1:0] rate;
+  logic [CFG.ports-1:0][  RATE_W-1:0] rate_next;
+  logic [CFG.ports-1:0][STARTS_W-1:0] frame_rate;
+  logic [CFG.ports-1:0][STARTS_W-1:0] frame_rate_next;
+  logic                               window_end;
 
   assign window_end = init_done && window_cycle == '1;
 
   always_comb begin
     for (int unsigned p = 0; p < CFG.ports; p++) begin
+      started[p] = return_hit[p] != '0;
       rate_next[p] = window_end ? window_beats[p] + RATE_W'(credit_q[p]) : rate[p];
+      frame_rate_next[p] = window_end ? window_starts[p] + STARTS_W'(started[p]) : frame_rate[p];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_cycle <= '0;
-      credit_q     <= '0;
-      window_beats <= '0;
-      rate         <= '0;
+      window_cycle  <= '0;
+      credit_q      <= '0;
+      window_beats  <= '0;
+      window_starts <= '0;
+      rate          <= '0;
+      frame_rate    <= '0;
     end else begin
-      credit_q <= credit_return;
-      rate     <= rate_next;
+      credit_q   <= credit_return;
+      rate       <= rate_next;
+      frame_rate <= frame_rate_next;
       if (init_done) begin
         window_cycle <= window_cycle + 1'b1;
         for (int unsigned p = 0; p < CFG.ports; p++) begin
-          window_beats[p] <= window_end ? '0 : window_beats[p] + RATE_W'(credit_q[p]);
+          window_beats[p]  <= window_end ? '0 : window_beats[p] + RATE_W'(credit_q[p]);
+          window_starts[p] <= window_end ? '0 : window_starts[p] + STARTS_W'(started[p]);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Rank by frame rate
+  // ==========================================================================
+
+  // A port outranks another only by more than a quarter of the other's frame
+  // rate. Ports of one line rate differ by a frame or two a window, and a
+  // strict order among them would starve the lowest, whose rate would then
+  // keep it lowest.
+  function automatic logic outranks(input logic [STARTS_W-1:0] higher,
+                                    input logic [STARTS_W-1:0] lower);
+    return (STARTS_W + 1)'(higher) > (STARTS_W + 1)'(lower) + (STARTS_W + 1)'(lower >> RANK_SHIFT);
+  endfunction
+
+  // above[p][q] is set when port q outranks port p. It is registered with the
+  // rates, so the compares stay out of the pick and a window's ranks apply
+  // from the same pick as its rates.
+  logic [CFG.ports-1:0][CFG.ports-1:0] above;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      above <= '0;
+    end else begin
+      for (int unsigned p = 0; p < CFG.ports; p++) begin
+        for (int unsigned q = 0; q < CFG.ports; q++) begin
+          above[p][q] <= outranks(frame_rate_next[q], frame_rate_next[p]);
         end
       end
     end
@@ -227,7 +272,7 @@ module bqt_sched_port
   end
 
   // ==========================================================================
-  // Round-robin pick, urgent ports first, one per slot
+  // Pick by rank, then round robin, urgent ports first, one per slot
   // ==========================================================================
 
   logic                                pick_slot;
@@ -235,6 +280,8 @@ module bqt_sched_port
   logic [   PIDX_W-1:0]                ready_ptr;
   logic [CFG.ports-1:0]                urgent_from;
   logic [CFG.ports-1:0]                ready_from;
+  logic [CFG.ports-1:0]                urgent_best;
+  logic [CFG.ports-1:0]                ready_best;
   logic                                urgent_found;
   logic [   PIDX_W-1:0]                urgent_index;
   logic                                ready_found;
@@ -257,19 +304,16 @@ module bqt_sched_port
     return mask;
   endfunction
 
-  function automatic logic [PIDX_W:0] round_robin(input logic [CFG.ports-1:0] request,
-                                                  input logic [CFG.ports-1:0] from);
+  function automatic logic [PIDX_W-1:0] round_robin(input logic [CFG.ports-1:0] request,
+                                                    input logic [CFG.ports-1:0] from);
     logic              from_found;
     logic [PIDX_W-1:0] from_index;
-    logic              any_found;
     logic [PIDX_W-1:0] any_index;
     from_found = 1'b0;
     from_index = '0;
-    any_found  = 1'b0;
     any_index  = '0;
     for (int p = int'(CFG.ports) - 1; p >= 0; p--) begin
       if (request[p]) begin
-        any_found = 1'b1;
         any_index = PIDX_W'(p);
         if (from[p]) begin
           from_found = 1'b1;
@@ -277,14 +321,26 @@ module bqt_sched_port
         end
       end
     end
-    return {any_found, from_found ? from_index : any_index};
+    return from_found ? from_index : any_index;
   endfunction
 
-  assign {urgent_found, urgent_index} = round_robin(urgent, urgent_from);
-  assign {ready_found, ready_index}   = round_robin(ready, ready_from);
+  // Every group that is not empty keeps at least one port that no other
+  // outranks, so the found flags come straight from the groups and stay off
+  // the rank logic.
+  always_comb begin
+    for (int unsigned p = 0; p < CFG.ports; p++) begin
+      urgent_best[p] = urgent[p] && (urgent & above[p]) == '0;
+      ready_best[p]  = ready[p] && (ready & above[p]) == '0;
+    end
+  end
 
-  assign pick_valid                   = pick_slot && ready_found;
-  assign pick_index                   = urgent_found ? urgent_index : ready_index;
+  assign urgent_found = urgent != '0;
+  assign ready_found  = ready != '0;
+  assign urgent_index = round_robin(urgent_best, urgent_from);
+  assign ready_index  = round_robin(ready_best, ready_from);
+
+  assign pick_valid   = pick_slot && ready_found;
+  assign pick_index   = urgent_found ? urgent_index : ready_index;
 
   // A pointer moves only in a pick slot and is next read a slot later, so its
   // mask is registered in between and the compare stays out of the pick.
@@ -415,6 +471,50 @@ module bqt_sched_port
   bqt_sched_port_pick_exists :
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> 32'(pick_index) < CFG.ports)
   else $error("pick of a port that does not exist");
+
+  // Rank
+  logic [CFG.ports-1:0] pick_group;
+  logic                 pick_outranked;
+  logic                 rank_not_antisymmetric;
+  logic                 rank_stale;
+  logic                 starts_over_limit;
+
+  assign pick_group = urgent_found ? urgent : ready;
+
+  always_comb begin
+    pick_outranked         = pick_valid && (pick_group & above[pick_index]) != '0;
+    rank_not_antisymmetric = 1'b0;
+    rank_stale             = 1'b0;
+    starts_over_limit      = 1'b0;
+    for (int unsigned p = 0; p < CFG.ports; p++) begin
+      starts_over_limit |= window_starts[p] > STARTS_W'(STARTS_MAX);
+      for (int unsigned q = 0; q < CFG.ports; q++) begin
+        rank_not_antisymmetric |= above[p][q] && above[q][p];
+        rank_stale |= above[p][q] != outranks(frame_rate[q], frame_rate[p]);
+      end
+    end
+  end
+
+  bqt_sched_pick_not_outranked :
+  assert property (@(posedge clk) disable iff (!rst_n) !pick_outranked)
+  else $error("port %0d picked over a port of its group that outranks it", pick_index);
+
+  bqt_sched_rank_antisymmetric :
+  assert property (@(posedge clk) disable iff (!rst_n) !rank_not_antisymmetric)
+  else $error("two ports rank above each other");
+
+  bqt_sched_rank_follows_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) !rank_stale)
+  else $error("rank differs from the frame rates of the latest window");
+
+  bqt_sched_rank_leaves_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   urgent_found == (urgent_best != '0) && ready_found == (ready_best != '0))
+  else $error("rank left a group without a port to pick");
+
+  bqt_sched_starts_within_window :
+  assert property (@(posedge clk) disable iff (!rst_n) !starts_over_limit)
+  else $error("more frame starts in a window than the cell reads allow");
 `endif
 
 endmodule
