@@ -675,18 +675,26 @@ decision starts and only that decision can add to it, a commit always finds
 room in its FIFO. A commit that finds its FIFO full is a design error.
 
 The rate r of a port is the number of ``credit_return`` pulses it received in
-the latest complete window of W cycles (windows start at the end of the reset
-sweep). A ready port is urgent when the cells c waiting in its unpaused
-priorities would be sent in fewer than H cycles at that rate, that is when
-c x W / H < r. A port whose credits did not return in the latest window is
-never urgent.
+the latest complete window of W cycles, and its frame rate f is the number of
+its scheduled frames that started (section 5.3) in the same window. Windows
+start at the end of the reset sweep. A pulse or frame start counts in the
+window that holds the cycle after it, and the counts of a window apply to the
+picks of the next window. A ready port is urgent when the cells c waiting in
+its unpaused priorities would be sent in fewer than H cycles at that rate,
+that is when c x W / H < r. A port whose credits did not return in the latest
+window is never urgent.
 
-In each slot one ready port is picked. The pick is the next urgent ready port
-in round robin, and when no ready port is urgent, the next ready port in round
-robin. Each group keeps its own pointer, which moves past the port it picks.
-Ports do not share bandwidth, so the port CIR bucket orders nothing. A port
-picked while its CIR bucket is non-negative is charged in its committed state
-(section 7.2).
+Port q outranks port p when f(q) > f(p) + floor(f(p) / 4). Ports of one line
+rate and frame size start nearly the same number of frames a window, and the
+margin keeps them from outranking each other.
+
+In each slot one ready port is picked. The candidates are the urgent ready
+ports, or every ready port when none is urgent. The pick is the next
+candidate in round robin that no other candidate outranks. The two groups of
+candidates each keep their own round-robin pointer, which moves past the port
+it picks. Ports do not share bandwidth, so the port CIR bucket orders nothing.
+A port picked while its CIR bucket is non-negative is charged in its committed
+state (section 7.2).
 
 6.4 Pause
 ---------
@@ -711,6 +719,16 @@ The scheduler makes one decision a slot (180 M decisions/s). A port's
 decisions start at least four slots (8 cycles) apart, so one port can take
 45 M decisions/s, against 37.2 M frames/s for a 25 Gb/s port of 64-byte
 frames. Four ports at 25 Gb/s with 64-byte frames fill 83% of the slots.
+
+An urgent port is passed over only by urgent ports that it does not outrank,
+which start at least about four fifths as many frames as it does. A ready
+port that is not urgent is passed over by every urgent port as well. A
+25 Gb/s port of 65-byte frames has a rate r of about 52, so it is urgent
+whenever it is ready. It needs a decision every 9.79 cycles, so it can lose
+less than one slot a decision. It starts 26 or 27 frames a window, and a
+10 Gb/s port of 65-byte frames 10 or 11. With two 25 Gb/s, four 10 Gb/s and
+ten 1 Gb/s ports, a 25 Gb/s port therefore loses a slot only to the other
+25 Gb/s port, and only until their picks fall in different slots.
 
 A site whose service vector has gone stale (for example after a topology
 change) can cost a decision, which is counted in VMISS. In a steady

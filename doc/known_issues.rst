@@ -157,8 +157,11 @@ known failure still runs in ``make test``, which counts it apart.
    * - Port pick unit test holds its inputs still
      - ``unit_sched_port`` changes waiting counts, pause, work and credit
        rates only while every port is disabled, so it checks readiness,
-       urgency and the two round-robin groups, but not the cycle in which
-       such a change reaches the pick.
+       urgency, the rank and the two round-robin groups, but not the cycle in
+       which such a change reaches the pick. Its frame starts run on a
+       priority of each port that stays paused through the phase, so frame
+       rates and the rank change at window ends while ports are picked, but
+       no frame start moves a count that the readiness test reads.
    * - CI time not timed since its rework
      - ``.ci/run`` on a clean clone of the release passed in 39 minutes on 8
        cores that ran nothing else, against an aim of 30. ``make ci`` of the

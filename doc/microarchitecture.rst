@@ -368,14 +368,25 @@ priority that the sums left out is never picked. A late return only holds a
 port back for a cycle.
 
 The rate of each port is the count of its ``credit_return`` pulses in the
-latest 256-cycle window. A ready port is urgent when 16 times its waiting
-cells is below that count. The pick takes the next urgent port in round robin,
-or else the next ready port, and each group has its own pointer. A pointer
-moves only in a pick slot, so the mask of the ports at or after it is
-registered in the other cycle of the slot. With the values of the
+latest 256-cycle window, and its frame rate the count of its ``desc_pop``
+returns in the same window. The frame rate has 7 bits, because a port can
+start at most one frame every four cycles. A ready port is urgent when 16
+times its waiting cells is below its rate. With the values of the
 specification (K = 2, L = 3) a 25 Gb/s port of 64 or 65-byte frames is urgent
 whenever it is ready, and 1 and 10 Gb/s ports only when their FIFOs are
 empty.
+
+The rank matrix holds one bit for each ordered pair of ports, set when the
+second port's frame rate is more than a quarter above the first's. The
+compares take the counts of a window as they are registered, so the matrix
+changes in the same cycle as the rates and the pick reads only flops. The
+pick takes the urgent ports, or else the ready ports, keeps those that no
+other port of the group outranks, and takes the next of them in round robin
+from the group's own pointer. Keeping a port costs an AND of the group with
+the port's row of the matrix and a 16-input OR ahead of the round robin. The
+found flags come straight from the groups, because the rank never empties a
+group. A pointer moves only in a pick slot, so the mask of the ports at or
+after it is registered in the other cycle of the slot.
 
 The terms of a port's readiness at P are given in the following table.
 
@@ -397,6 +408,9 @@ The terms of a port's readiness at P are given in the following table.
    * - Urgent
      - Cells of those priorities against the rate
      - Registered in the cycle before
+   * - Rank
+     - Frame rates of the latest window
+     - Registered at the window end
    * - PIR conformance
      - ``port_pir_ok``
      - Live
