@@ -408,8 +408,8 @@ module tb;
   endtask
 
   // Each frame is issued to its port's paused priority and returned in the
-  // next cycle, which counts it in the window of the cycle after its issue
-  // and one.
+  // next cycle. The return counts in the window that holds the cycle after
+  // it, two cycles after the issue.
   task automatic drive_traffic();
     int position;
     int port;
