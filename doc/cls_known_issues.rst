@@ -50,8 +50,15 @@ The design issues are given in the following table.
    * - Small buffer has four beats of margin
      - With ``m_axis_tready`` high the reduced configuration's buffer holds up
        to 60 of its 64 beats, so a policer that falls about four cycles
-       behind can fill it and hold back ``s_axis``. No top-level test runs
-       the reduced configuration (section 1.3).
+       behind can fill it and hold back ``s_axis``. The reduced tests of
+       section 1.3 do not measure it at 100 Gb/s with ``m_axis_tready`` high
+       throughout, so the margin is not checked. In
+       ``top_cls_small_random_1``, which drives random backpressure, a first
+       beat waited up to 304 cycles and ``s_axis_tready`` was held low for
+       360 cycles at a time while ``m_axis_tready`` was high, against a
+       reduced worst-case delay D of 96 cycles. That test does not check the
+       bound, and whether the waits follow earlier backpressure has not been
+       analysed.
    * - Header cleared by ``tkeep``, not by length
      - The buffer clears the header bytes beyond a frame's end by its
        ``tkeep`` rather than by the length L. The two differ only for a frame
@@ -92,10 +99,6 @@ The design issues are given in the following table.
      - Frames and sweep fills on a policer with profile 0 still update its
        stamp. No output shows it, because a write of the policer stamps it
        again when its profile changes.
-   * - Statistics events out of range
-     - A statistics event whose port is beyond the configured ports, or
-       whose service is beyond the configured services, is not counted, and
-       no assertion reports it.
    * - Register answers with an error
      - The register unit returns zero for a lookup or police answer that
        carries an error, whatever data came with it.
@@ -185,14 +188,22 @@ Test Plan gives the tests named here.
        wrap, so the capture of a non-zero high word is checked only in the
        model's self-test.
    * - Reduced configuration at the top level
-     - Every top-level test runs the full size. The reduced configuration
-       runs only in ``unit_cls_parse``, ``unit_cls_parse_frames``,
-       ``unit_cls_police`` and ``unit_cls_police_2``.
+     - The top-level testbench builds the reduced configuration for
+       ``top_cls_small_smoke_1``, ``top_cls_small_port_index_1``,
+       ``top_cls_small_entry_fields_1``, ``top_cls_small_registers_1``,
+       ``top_cls_small_random_1`` and ``top_cls_small_random_2``, with the
+       model sized to match. No other full-size test runs in the reduced configuration
+       unchanged, because each names services, ports or profiles past the
+       reduced tables (``top_cls_lookup_1`` uses services 500 to 531 and
+       ports 4 and 5). The rate, latency, backpressure, sweep and raced-write
+       tests therefore run only at full size, and the reduced worst-case
+       delay of 96 cycles is not checked.
    * - APB corners
      - ``pclk`` is drawn between 25 and 100 MHz, far from the two-thirds
        limit of the register bridge, and each seed runs one frequency.
        Random ``pstrb`` is driven only in ``top_cls_smoke_1``,
-       ``top_cls_lookup_1`` and ``top_cls_resets_1``. The sweep bound is
+       ``top_cls_lookup_1``, ``top_cls_resets_1``, ``top_cls_small_smoke_1``
+       and ``top_cls_small_registers_1``. The sweep bound is
        still measured from the first rise of ``s_axis_tready``.
    * - Access at a core reset release placed from outside
      - ``top_cls_resets_1`` releases ``rst_n`` as the access phase of a core
@@ -211,5 +222,5 @@ Test Plan gives the tests named here.
      - The policer unit testbench leaves one idle cycle between register
        accesses, so back-to-back requests are not driven there.
    * - Model self-test outside ``make test``
-     - ``make model-cls-test`` (431,175 checks) runs in CI before the tests,
+     - ``make model-cls-test`` (439,229 checks) runs in CI before the tests,
        but ``make test`` does not run it.

@@ -3,7 +3,9 @@
 // Classifier self-checking top-level testbench
 // ============================================================================
 
-module bqt_cls_tb;
+module bqt_cls_tb #(
+    parameter bit SMALL = 1'b0
+);
   import bqt_pkg::DATA_W;
   import bqt_pkg::KEEP_W;
   import bqt_pkg::TUSER_IN_W;
@@ -20,8 +22,10 @@ module bqt_cls_tb;
   // Parameters
   // ==========================================================================
 
-  localparam bqt_cls_cfg_t CFG         = BQT_CLS_CFG_FULL;
+  // The port tables and counters take the low bits of the tuser port
+  localparam bqt_cls_cfg_t CFG         = SMALL ? BQT_CLS_CFG_SMALL : BQT_CLS_CFG_FULL;
   localparam int           PORTS       = CFG.ports;
+  localparam int           WIRE_PORTS  = 1 << PORT_W;
   localparam realtime      CORE_HALF   = 1389ps;
   localparam int           QID_EXPRESS = CFG.services * CLASSES;
 
@@ -110,6 +114,10 @@ module bqt_cls_tb;
   `include "bqt_cls_test_sweep_race.svh"
   `include "bqt_cls_test_table_writes.svh"
   `include "bqt_cls_test_policer_bounds.svh"
+  `include "bqt_cls_test_port_index.svh"
+  `include "bqt_cls_test_entry_fields.svh"
+  `include "bqt_cls_test_registers.svh"
+  `include "bqt_cls_test_random.svh"
 
   initial begin
     string path;
@@ -127,7 +135,8 @@ module bqt_cls_tb;
     frame_library = new();
     count   = frame_library.load(path);
     if (count <= 0) $fatal(1, "frame library %s not readable", path);
-    $display("TEST %s: %0d frames in %s", test_name, count, path);
+    $display("TEST %s: %0d frames in %s, %s configuration", test_name, count, path,
+             SMALL ? "reduced" : "full");
 
     m_axis_tready = 1'b1;
     power_on();
@@ -149,6 +158,10 @@ module bqt_cls_tb;
       "sweep_race": fork test_sweep_race(); join
       "table_writes": fork test_table_writes(); join
       "policer_bounds": fork test_policer_bounds(); join
+      "port_index": fork test_port_index(); join
+      "entry_fields": fork test_entry_fields(); join
+      "registers": fork test_registers(); join
+      "random":  fork test_random(); join
       default:   tb_error($sformatf("unknown test %s", test_name));
     endcase
 
