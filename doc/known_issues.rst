@@ -168,9 +168,15 @@ known failure still runs in ``make test``, which counts it apart.
        no test checks owed turns decision by decision (see the item on owed
        turns). They stand in the table as open rows, which ``make mutants``
        counts apart and which do not fail it. The release 1.0 rows keep their
-       outcomes: 36 killed, 6 proved equivalent and 2 waived (m11, m13). The
-       whole table of 52 rows has not been run in one ``make mutants`` on
-       this RTL outside CI.
+       outcomes: 36 killed, 6 proved equivalent and 2 waived (m11, m13).
+       Rows m58 to m65 were drawn from the port pick's rank by frame rate,
+       four in control logic, and run three at a time. Each is killed by its
+       drawn test, ``unit_sched_port``, and m43 and m44 are still killed by
+       it. m58 to m60, which corrupt the windows of frame starts and credit
+       returns, pass ``top_line_rate_1`` and ``top_line_rate_2``, so only the
+       unit test sees them. ``top_line_rate_exact_1`` fails without a fault
+       (known failure), so it kills nothing. The whole table of 60 rows has
+       not been run in one ``make mutants`` on this RTL outside CI.
    * - Port pick unit test holds its inputs still
      - ``unit_sched_port`` changes waiting counts, pause, work and credit
        rates only while every port is disabled, so it checks readiness,
