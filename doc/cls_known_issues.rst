@@ -23,10 +23,8 @@ following table.
    * - Not released
      - ID reads revision 0.1, and section 5.2 of the Classifier Interface
        Specification states that the block has not been released.
-   * - Coverage, cover points and layout not run
-     - Line and branch coverage, cover points and layout have not been run on
-       the classifier, and its unit testbenches are kept out of ``make
-       coverage``. Its 31 planted faults run in CI (``make mutants-cls``): 27
+   * - Layout not run
+     - Layout has not been run on the classifier. Its 31 planted faults run in CI (``make mutants-cls``): 27
        are killed, 2 proved equivalent and 2 waived with reasons in the
        table (m10, m11).
    * - No proofs in CI
@@ -149,9 +147,14 @@ Test Plan gives the tests named here.
        the first sweep slot after ``s_axis_tready`` first rises, which the
        testbench cannot observe. A sweep that started elsewhere would pass
        without the races the test aims at.
-   * - Sweep fill and a policer write not provoked
+   * - Sweep fill and a policer write met by chance only
      - No test aims a SPOLICER or CPOLICER write at the sweep slot of its
-       policer.
+       policer. The cover point ``bqt_cls_tb_cov_sweep_beside_policer_write``
+       is hit once in each of nine tests under ``make coverage``, where a
+       write of the set-up lands within five slots of its policer's sweep
+       fill, and later frames on the policer check the outcome. The same
+       holds for ``bqt_cls_tb_cov_profile_write_then_sweep_fill``, hit once
+       in ``top_cls_table_writes_1``.
    * - Level reads bounded below only at the top level
      - The model has no sweep, so the top-level tests require a LEVEL_C or
        LEVEL_P read to be at least the model's value, with no upper bound.
@@ -202,9 +205,14 @@ Test Plan gives the tests named here.
        reduced rate tests hardly ever see a frame old enough and do not
        require one. They checked none, and ``top_cls_small_backpressure_1``
        checked 896. The check runs only in the rate and backpressure tests.
-   * - Counters checked at rest only
-     - Counters are read and cleared only when traffic has drained, so a
-       clear or a read that meets an increment is not provoked. No test
+   * - Counters under traffic checked as a range
+     - Only ``top_cls_counter_races_1`` reads and clears counters under
+       traffic, on one port and one service. The testbench cannot see when
+       a frame is decided, so each read is checked against a range of the
+       model's counts that leaves out the frames of the last 337 cycles
+       before the access (the worst-case delay plus 32 cycles), between about
+       50 and 85 frames at its rate. A clear met an increment of its counter once for
+       the port and six times for the service in ``make coverage``. No test
        brings a byte counter's high word above zero or a counter to its
        wrap, so the capture of a non-zero high word is checked only in the
        model's self-test.
@@ -251,3 +259,43 @@ Test Plan gives the tests named here.
    * - Model self-test outside ``make test``
      - ``make model-cls-test`` (439,229 checks) runs in CI before the tests,
        but ``make test`` does not run it.
+   * - Joined test outside coverage
+     - ``make coverage`` leaves out ``top_cls_combined_1``, because its
+       testbench holds the full-size Bequia-TM, whose coverage build alone
+       takes longer than every classifier build and run together. What only
+       that test reaches in the classifier is not measured.
+   * - Cover points read internal nets
+     - The cover points of the classifier read the nets between its units
+       and the ports of its lookup tables and policer levels by hierarchical
+       name, so a renamed net or instance stops the testbench from building.
+       Their windows (13 cycles for the tables, 16 for policer and profile
+       writes, five slots for the sweep) are the testbench's choice and
+       count a write near a frame even where the frame is not in the write's
+       window of section 7 of the specification.
+   * - Lines counted as not reached
+     - Of the 1,284 lines of ``rtl/cls/`` that ``make coverage`` measures, 12
+       are not counted and none of them is excluded: 8 case items that
+       return from inside a function (``after_tags`` of the parser and
+       ``decode`` of the register unit), which Verilator does not count
+       although the functions run, the 2 lines of the lookup's
+       ``fits_field``, a constant function that returns ``bit`` and so falls
+       outside the exclusion of constant functions, and the unreachable
+       default of the service counter unit's access state.
+   * - Chained APB setup 1 ps late
+     - Within one time step of a task, Verilator keeps only the first of two
+       non-blocking writes to a variable, which left ``psel`` low on a setup
+       phase chained to the access before it. The testbench therefore drives
+       a chained setup 1 ps after that access completes, in every simulator.
+       It is still sampled at the next ``pclk`` edge.
+   * - Coverage jobs in the CI time
+     - ``make ci`` now runs the classifier's coverage builds and runs beside
+       its other jobs. Measured with ``make coverage-cls`` three jobs at a
+       time, each build on one thread, on a machine shared with other work
+       (load 15 to 30): each top-level testbench took 11 to 13 s to
+       translate and about 6 minutes to compile (3 minutes 12 s on an idle
+       machine), the three policer unit builds about 1.5 minutes each and
+       the two parser unit builds under a minute each. The 42 runs took 170 s
+       of CPU together, the longest 26 s (``unit_cls_police``). The whole
+       part took 5 minutes 34 s and 15.6 minutes of CPU with its builds in
+       the jobs of make. CI's last run took 37 minutes against its aim of
+       30, and ``make ci`` has not been timed with these jobs.

@@ -197,6 +197,9 @@ its arguments.
    * - ``mutants-cls``
      - Planted one-line faults of the classifier, each run against its named
        test (section 1.11)
+   * - ``coverage``, ``coverage-cls``
+     - Line, branch and cover-point coverage under Verilator (section 7),
+       ``coverage-cls`` without the tests of Bequia-TM
 
 1.11 Planted faults
 -------------------
@@ -381,6 +384,32 @@ Runs marked test are in ``make test`` and runs marked long in ``make long``.
      - Every frame matches a branch of the model. At least one frame inside a
        write's window
      - 3.7, 4.7, 5.1, 7
+     - test
+   * - ``top_cls_table_races_1``
+     - Copies of one IPv4 library frame of 64 to 264 bytes on ports 4 and 5
+       at 30 Gb/s, into a service that trusts DSCP. 24 raced writes aimed at
+       what these frames use, in turn: the frame's DSCP entry of the CoS map
+       given another class, the port 5 PORT_DSCP word of that DSCP given
+       another priority, the class policer of the current class switched
+       between an all-red and an open profile, and the open profile of the
+       class policers closed and opened
+     - Every frame matches a branch of the model. At least one frame inside
+       the windows of each kind of write
+     - 3.9, 3.10, 4.7, 7
+     - test
+   * - ``top_cls_counter_races_1``
+     - Frames of one length from 64 to 128 bytes at 60 Gb/s on port 6 into a
+       green service. In 16 rounds, PORT_COUNT RX_FRAMES and KEPT of the port
+       and GREEN_FRAMES and GREEN_BYTES of the service are read, and RX_FRAMES
+       and GREEN_FRAMES are cleared every other round, under traffic
+     - Each read between the model's count of the frames whose last beat came
+       after the counter's last clear completed and 337 cycles (the
+       worst-case delay of 305 cycles plus 32) before the read, and its count
+       up to the read's end from 337 cycles before that clear. The high word
+       of GREEN_BYTES reads zero. At least one frame within 337 cycles of a
+       read of each counter. The counters cleared again at rest, then all
+       compared
+     - 5.5, 5.6, 7
      - test
    * - ``top_cls_policer_bounds_1``
      - Six flows on their own ports at 1 to 40 Gb/s, frames of 64 up to
@@ -642,13 +671,15 @@ Classifier Known Issues.
    * - Write of PORT_CTRL, PORT_DSCP, COS, SERVICE or FLOW_KEY and a frame
        that uses the entry
      - ``top_cls_table_writes_1`` and ``top_cls_table_writes_2``, every frame
-       in the write's window against both outcomes
+       in the write's window against both outcomes. The COS and PORT_DSCP
+       entries that frames use: ``top_cls_table_races_1``
    * - FLOW_KEY write and a lookup of the same set
      - ``top_cls_table_writes_1`` and ``top_cls_table_writes_2``, entries
        rewritten and moved between ways of their set under traffic
    * - PROF_PBS write and a frame on a policer that uses the profile
      - ``top_cls_table_writes_1`` and ``top_cls_table_writes_2``, a profile
-       opened and closed under its service policer
+       opened and closed under its service policer, and
+       ``top_cls_table_races_1`` under its class policers
    * - PROF_PBS write that changes a rate or a burst, and the policers that
        use the profile
      - Provoked by the same profile writes, but checked only at the end of
@@ -657,8 +688,9 @@ Classifier Known Issues.
        write every affected policer again after a profile write
    * - SPOLICER or CPOLICER write and a frame on that policer
      - ``top_cls_table_writes_1`` and ``top_cls_table_writes_2`` (switched
-       between an all-red and an open profile), ``unit_cls_police`` (every
-       place in the window, with the levels read afterwards)
+       between an all-red and an open profile), ``top_cls_table_races_1``
+       (the class policer that frames use), ``unit_cls_police`` (every place
+       in the window, with the levels read afterwards)
    * - Sweep fill and a frame or write on the same policer
      - Frame: ``top_cls_sweep_race_1``, and the fills of ``unit_cls_police``
        across the wrap and after long idle times. Write: not provoked
@@ -666,18 +698,193 @@ Classifier Known Issues.
      - ``unit_cls_police`` (distances from one slot up),
        ``top_cls_sweep_race_1``, ``top_cls_rate_64_1``
    * - Counter clear and an increment of the same counter
-     - Not provoked. Counters are cleared only at rest
+     - ``top_cls_counter_races_1``, each later read within the range of
+       counts that the clear allows
    * - Counter read and an increment of the same counter
-     - Not provoked. Counters are read only at rest
+     - ``top_cls_counter_races_1``, each read within the range of counts
+       that its access allows
    * - APB access to a table or counter and traffic on the same memory
      - Tables: ``top_cls_table_writes_1``, ``top_cls_resets_1`` and the
        reads racing traffic in ``unit_cls_police``, each access within its
-       bound. Counters: not provoked
+       bound. Counters: ``top_cls_counter_races_1``
    * - Staging write and traffic
      - ``top_cls_table_writes_1`` and ``top_cls_table_writes_2`` stage
        FLOW_SERVICE and the profile words under traffic, and the model
        applies them only at the commit
    * - Egress freeing a frame and a beat written in the same cycle
-     - Every test with traffic. No cover point counts the same cycle, and a
-       lost free would show in the capacity checks of ``top_cls_errors_1``
-       and ``top_cls_resets_1``
+     - Every test with traffic. A lost free would show in the capacity checks
+       of ``top_cls_errors_1`` and ``top_cls_resets_1``
+
+7. Coverage
+===========
+
+7.1 Cover points
+----------------
+
+The cover points of the classifier are cover properties and covergroup bins
+in the top-level testbench (``dv/cls/tb/bqt_cls_tb_cover.svh``). They read the
+ports of ``bqt_cls_top`` and, where a case needs internal state, the nets
+between its units and the ports of the lookup tables and policer levels
+through hierarchical references. Every cover property is a single-cycle
+expression over flags that the testbench registers, because Verilator counts
+no hit of a property that spans cycles. The points are listed in the following
+table, where a name starting with an underscore continues the name above it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Group
+     - Points
+     - Event
+   * - Decisions
+     - ``bqt_cls_cov_reason`` bins ``kept``, ``error``, ``long``, ``keep``,
+       ``runt``, ``miss``, ``service`` and ``red``. ``bqt_cls_cov_kept``
+       bins ``green``, ``yellow``, ``red``, ``regular`` and ``express``
+     - One sample per decision, and one per kept frame
+   * - Lookup table writes
+     - ``bqt_cls_tb_cov_port_ctrl_write_in_window``,
+       ``_port_dscp_write_in_window``, ``_flow_write_in_window``,
+       ``_service_write_in_window``, ``_cos_write_in_window``
+     - A PORT_CTRL or PORT_DSCP write of a port completing while a frame of
+       that port is in the lookup, and a write of a flow set, service record
+       or CoS entry within 13 cycles of a lookup read of it, in either order
+   * - Flow set
+     - ``bqt_cls_tb_cov_flow_write_beside_lookup``
+     - A FLOW_KEY write into a set in the cycle after the lookup read of
+       that set
+   * - Table access and traffic
+     - ``bqt_cls_tb_cov_table_access_waits``
+     - A register access to the flow, service or CoS table held back by a
+       lookup read of that table
+   * - Staging
+     - ``bqt_cls_tb_cov_flow_service_staged_in_traffic``,
+       ``_profile_staged_in_traffic``
+     - A FLOW_SERVICE write while a frame is in the lookup, and a profile
+       word before PROF_PBS written while a frame is in the policer
+   * - Policer and profile writes
+     - ``bqt_cls_tb_cov_cpolicer_write_beside_frame``,
+       ``_spolicer_write_beside_frame``, ``_profile_write_beside_frame``
+     - A CPOLICER or SPOLICER write within 16 cycles of a frame on that
+       policer, and a profile write within 16 cycles of a frame that reads
+       the profile at either level
+   * - Profile rewrite and sweep
+     - ``bqt_cls_tb_cov_profile_write_then_sweep_fill``
+     - A sweep fill of a policer whose profile was written after the
+       policer's last frame
+   * - Sweep
+     - ``bqt_cls_tb_cov_class_sweep_beside_frame``,
+       ``_service_sweep_beside_frame``, ``_sweep_beside_policer_write``
+     - A sweep fill within five slots of a frame on the same policer, and
+       within five slots of a write of the same policer
+   * - Frames in a row
+     - ``bqt_cls_tb_cov_class_frames_back_to_back``,
+       ``_service_frames_back_to_back``
+     - Two frames on one class or service policer in consecutive slots
+   * - Counters
+     - ``bqt_cls_tb_cov_port_count_read_at_increment``,
+       ``_port_count_clear_at_increment``,
+       ``_service_count_read_at_increment``,
+       ``_service_count_clear_at_increment``
+     - A read or a clear of a port or service counter open in the core while
+       that counter is incremented
+   * - Frame buffer
+     - ``bqt_cls_tb_cov_free_beside_beat_write``
+     - Egress hands back a frame's record in the cycle that a beat is written
+   * - Resets under traffic
+     - ``bqt_cls_tb_cov_core_reset_ingress_frame``,
+       ``_core_reset_egress_frame``, ``_core_reset_apb_access``,
+       ``_core_access_at_core_release``, ``_apb_reset_apb_access``,
+       ``_apb_reset_egress_frame``, ``_access_after_apb_reset``
+     - A core reset asserted with a frame part way in or out or an APB access
+       open, a core access open at the first ``pclk`` edge after the core
+       reset ends, an APB reset asserted with an access open or a frame part
+       way out, and a setup phase in the first ``pclk`` cycle after the APB
+       reset ends
+
+``make coverage`` prints each point with its hit count
+(``build/verif/coverage/cls_cover.txt``) and fails when a point is never hit,
+when a cover property of the sources is missing from the data, or when a line
+of the data cannot be parsed. A point that no test reaches can be listed in
+``COV_CLS_KNOWN_MISS`` of the make include, with its reason in the Classifier
+Known Issues, and the target then fails if that point is hit. The list is
+empty. The simulator runs the same cover points in ``make test`` but does not
+report them.
+
+7.2 Line and branch coverage
+----------------------------
+
+``make coverage`` runs every classifier test of ``make test`` under Verilator
+with the same seeds and arguments, except ``top_cls_combined_1``. The
+top-level tests run in two builds of the testbench, at full size and at the
+reduced configuration for the tests named ``top_cls_small_*``, and the unit
+testbenches in builds of their own. These builds are apart from Bequia-TM's and
+compile beside it. The classifier's data is merged apart from Bequia-TM's, and
+the lines and branches of ``rtl/cls/`` are reported for each unit and for the
+whole folder. The goal is 90% of each, in every unit and over the whole.
+``make coverage-cls`` runs this part alone. A run passes and fails as in the
+Bequia-TM Test Plan (section 4).
+
+``top_cls_combined_1`` is left out because its testbench holds the full-size
+Bequia-TM, whose coverage build alone takes longer than every classifier build
+and run together. What only that test reaches is not measured. The RTL that the
+classifier shares with Bequia-TM (``rtl/common/`` and the APB slave and
+register crossing of ``rtl/regs/``) is measured in Bequia-TM's figures only.
+
+The exclusions from the measured code are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Exclusion
+     - Reason
+   * - Functions returning ``int``, ``integer`` or ``longint`` in
+       ``rtl/cls/``
+     - They are constant functions, run at elaboration to size the design.
+       Verilator still gives them coverage points for every parameter set,
+       and none can be hit at run time
+   * - The testbench except its cover points, the unit testbenches and the
+       RAM macro models
+     - Only ``rtl/cls/`` is measured. The cover points are still counted
+
+7.3 Results
+-----------
+
+The figures of one ``make coverage`` run are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``bqt_cls_buf``
+     - 100.0% (95 of 95)
+     - 97.7% (43 of 44)
+   * - ``bqt_cls_egress``
+     - 100.0% (97 of 97)
+     - 100.0% (56 of 56)
+   * - ``bqt_cls_lookup``
+     - 99.3% (290 of 292)
+     - 99.0% (208 of 210)
+   * - ``bqt_cls_parse``
+     - 97.8% (134 of 137)
+     - 97.5% (310 of 318)
+   * - ``bqt_cls_police``
+     - 100.0% (447 of 447)
+     - 98.7% (2,285 of 2,315)
+   * - ``bqt_cls_regs``
+     - 96.7% (204 of 211)
+     - 97.8% (91 of 93)
+   * - ``bqt_cls_top``
+     - 100.0% (5 of 5)
+     - 100.0% (2 of 2)
+   * - ``rtl/cls/``
+     - 99.1% (1,272 of 1,284)
+     - 98.6% (2,995 of 3,038)
+
+Every unit and the whole folder meet the goal, all 42 runs passed, and all 43
+cover points were hit. The 12 lines not counted are given in the Classifier
+Known Issues.

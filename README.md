@@ -265,6 +265,8 @@ The classifier's figures were measured by the make target named with each.
 | Every kept frame's bytes, order and `tuser`, every drop and its reason, every counter | equal to the model | equal in every classifier test | `test` |
 | Combined run into Bequia-TM with a 4 us upstream response plus the classifier's delay | no lossless drop | none, headroom high-water at most 178 of 452 cells | `test` (`top_cls_combined_1`) |
 | Planted faults (deliberate test bugs in copies of the RTL) | each killed, proved equivalent or waived, at most two waived | 31 rows, run three at a time on the RTL with narrowed index fields: 27 killed, 2 proved equivalent, 2 waived | `mutants-cls` |
+| Lines and branches of `rtl/cls/` under Verilator | 90% each, in every unit and over the whole | 99.1% and 98.6%, every unit at least 96.7% of lines and 97.5% of branches | `coverage` |
+| Cover points of the Classifier Test Plan | every point hit | 43 of 43 | `coverage` |
 
 Cells, macros and worst slack per unit of the full-size classifier, from one
 `make synth-cls` run at the slow corner with ideal clocks and wires by
@@ -280,5 +282,4 @@ spare.
 | bqt_cls_egress | 8,041 | 2 | 1,760 | +729 |
 | bqt_cls_regs | 25,921 | 30 | 12,459 | +428 |
 
-Not yet run for the classifier: line and branch coverage, cover points and
-layout. See the Classifier Known Issues.
+Not yet run for the classifier: layout. See the Classifier Known Issues.
