@@ -209,25 +209,18 @@ known failure still runs in ``make test``, which counts it apart.
        constraints, the sign-off script or its synthesis settings change. The
        flow's own scripts, the router and the platform files are not in that
        key, so a change there needs the unit's stamps removed by hand.
-   * - Scheduler layout not proven against its RTL
+   * - Equivalence assumptions of the layout proofs
      - ``make pnr`` proves every routed unit equal to its RTL in two steps.
        The routed netlist is compared with the synthesized one register by
        register, and the synthesized netlist with the RTL after a four-clock
-       reset, with registers free and word-level cells read coarsely. No unit
-       reads past the end of an array at the layout configuration or at full
-       size any more, so the second step holds every unknown value of the
-       reference to the RTL. On the release 1.1 RTL both steps pass for seven
-       units. The scheduler's first step passes, but its second step gave no
-       answer in two attempts (1,800 s by hand and 3,435 s in ``make pnr``,
-       whose budget is 3,600 s), so ``make pnr`` exits with a failure. The
-       check reports a read register of the parent table without a reset and
-       proposes a starred setting that lets registers without a reset be
-       chosen after the reset. Synthesizing the scheduler for layout keeping
-       registers whose power-up value outlasts the reset, as the dequeue and
-       shaper units are, has not been tried. The dequeue proof takes paired
-       registers without a reset to power up alike, and the register unit's
-       clock-crossing rule is checked only between the synthesized and routed
-       netlists.
+       reset, with registers free and word-level cells read coarsely. Every
+       unknown value of the reference is held to the RTL, since no unit reads
+       past the end of an array. The dequeue and scheduler proofs take paired
+       registers without a reset (flop table rows and read data) to power up
+       alike in both designs, and their layout netlists keep every register
+       whose power-up value outlasts the reset. The register unit's
+       clock-crossing rule is checked only between the synthesized and
+       routed netlists.
    * - Full-size netlist simulation
      - The full-size synthesized netlist of the release 1.1 RTL passes
        ``top_smoke_1`` in place of the RTL from unknown state (``make
