@@ -259,24 +259,118 @@ module bqt_deq_read
   end
 
   // ==========================================================================
-  // Round-robin grant
+  // Read rate of each port
+  // ==========================================================================
+
+  localparam int unsigned WINDOW = 256;
+  localparam int unsigned READ_GAP = 4;
+  localparam int unsigned RANK_SHIFT = 2;
+  localparam int unsigned WINDOW_W = $clog2(WINDOW);
+  localparam int unsigned READS_MAX = WINDOW / READ_GAP;
+  localparam int unsigned READS_W = $clog2(READS_MAX + 1);
+
+  logic [WINDOW_W-1:0]              window_cycle;
+  logic                             window_end;
+  logic [   PORTS-1:0]              granted;
+  logic [   PORTS-1:0][READS_W-1:0] window_reads;
+  logic [   PORTS-1:0][READS_W-1:0] read_rate;
+  logic [   PORTS-1:0][READS_W-1:0] window_total;
+
+  assign window_end = window_cycle == '1;
+
+  // The grant is registered before it is counted, to keep the adders off the
+  // grant path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_cycle <= '0;
+      granted      <= '0;
+    end else begin
+      window_cycle <= window_cycle + 1'b1;
+      granted      <= grant;
+    end
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_read_count
+    assign window_total[p] = window_reads[p] + READS_W'(granted[p]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        window_reads[p] <= '0;
+        read_rate[p]    <= '0;
+      end else if (window_end) begin
+        window_reads[p] <= '0;
+        read_rate[p]    <= window_total[p];
+      end else begin
+        window_reads[p] <= window_total[p];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Rank by read rate
+  // ==========================================================================
+
+  // Port q ranks above port p only when its rate exceeds p's by more than a
+  // quarter of p's. Ports of one line rate stay level, so none of them is
+  // starved by a strict order that would keep its rate the lowest.
+  function automatic logic read_rate_above(input logic [READS_W-1:0] rate_q,
+                                           input logic [READS_W-1:0] rate_p);
+    logic [READS_W:0] margin;
+    margin = {1'b0, rate_p} + {1'b0, rate_p >> RANK_SHIFT};
+    return {1'b0, rate_q} > margin;
+  endfunction
+
+  // above[p][q] is set when port q outranks port p. It is loaded from the
+  // registered rates in the first cycle of a window, so the compares run
+  // from flops to flops and stay out of the grant.
+  logic [PORTS-1:0][PORTS-1:0] above;
+  logic                        rank_load;
+
+  assign rank_load = window_cycle == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      above <= '0;
+    end else if (rank_load) begin
+      for (int p = 0; p < PORTS; p++) begin
+        for (int q = 0; q < PORTS; q++) begin
+          above[p][q] <= read_rate_above(read_rate[q], read_rate[p]);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Grant by rank, then round robin
   // ==========================================================================
 
   logic [PORTS-1:0] eligible;
   logic [PORTS-1:0] hungry;
   logic [PORTS-1:0] group;
+  logic [PORTS-1:0] group_best;
   logic [PORTS-1:0] candidates;
   logic [PORTS-1:0] round_robin_mask;
   logic [PORTS-1:0] round_robin_mask_next;
   logic             last_blocked;
 
-  // Two last-cell reads never follow each other, so releases stay a slot apart
+  // Two last-cell reads never follow each other, so releases stay a slot
+  // apart. A blocked offer leaves the eligible set before the groups are
+  // formed, and the grant goes to the best of the other ports.
   assign last_blocked = s1.valid && s1.last;
   assign eligible     = offer_valid & {PORTS{space_ok}} & ~(offer_last &{PORTS{last_blocked}});
   assign hungry       = eligible & credit_hungry;
   assign group        = (|hungry) ? hungry : eligible;
-  assign candidates   = (|(group & round_robin_mask)) ? (group & round_robin_mask) : group;
   assign grant_valid  = |eligible;
+
+  // The rank is acyclic, so a group that is not empty keeps a best port
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      group_best[p] = group[p] && (group & above[p]) == '0;
+    end
+  end
+
+  assign candidates = (|(group_best & round_robin_mask)) ? (group_best & round_robin_mask) :
+      group_best;
 
   always_comb begin
     logic found;
@@ -525,6 +619,48 @@ module bqt_deq_read
   assert property (@(posedge clk) disable iff (!rst_n)
       s2.valid && s2.start |-> (head_attr.cells == CELLS_W'(1)) == s2.last)
   else $error("one-cell flag disagrees with the descriptor cell count");
+
+  // Rank
+  logic grant_outranked;
+  logic rank_not_antisymmetric;
+  logic rank_stale;
+  logic reads_over_limit;
+
+  always_comb begin
+    grant_outranked        = 1'b0;
+    rank_not_antisymmetric = 1'b0;
+    rank_stale             = 1'b0;
+    reads_over_limit       = 1'b0;
+    for (int p = 0; p < PORTS; p++) begin
+      grant_outranked |= grant[p] && (group & above[p]) != '0;
+      reads_over_limit |= window_reads[p] > READS_W'(READS_MAX);
+      for (int q = 0; q < PORTS; q++) begin
+        rank_not_antisymmetric |= above[p][q] && above[q][p];
+        rank_stale |= above[p][q] != read_rate_above(read_rate[q], read_rate[p]);
+      end
+    end
+  end
+
+  bqt_deq_grant_not_outranked :
+  assert property (@(posedge clk) disable iff (!rst_n) !grant_outranked)
+  else $error("port %0d granted over a port of its group that outranks it", pick.port);
+
+  bqt_deq_rank_antisymmetric :
+  assert property (@(posedge clk) disable iff (!rst_n) !rank_not_antisymmetric)
+  else $error("two ports rank above each other");
+
+  // The rates change at a window's end and the matrix one cycle later
+  bqt_deq_rank_follows_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) !rank_load |-> !rank_stale)
+  else $error("rank differs from the read rates of the latest window");
+
+  bqt_deq_rank_leaves_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid == (grant != '0))
+  else $error("rank left the group without a port to grant");
+
+  bqt_deq_reads_within_window :
+  assert property (@(posedge clk) disable iff (!rst_n) !reads_over_limit)
+  else $error("more cell reads of a port in a window than the read spacing allows");
 
   // Coverage of the frame start, with the readiness that built the offer
   logic [PORTS-1:0] past_sched_ready;
