@@ -548,9 +548,20 @@ to send the frame in progress at its credit rate, when its cap allows it and
 
 The block reads at most one cell per cycle, at most one cell per port every
 four cycles, and never the last cell of two frames in consecutive cycles. One
-port can thus carry 46 Gb/s. When several ports can be read in one cycle, the
-ports whose credit count is above half their limit are read first, and each
-group is served in round robin.
+port can thus carry 46 Gb/s.
+
+When several ports can be read in one cycle, the ports whose credit count is
+above half their limit form the first group. The other ports are read only
+when the first group is empty. A port whose last cell is held back by the rule
+above is in neither group in that cycle, and the read goes to another port.
+Within a group, the read goes to the next port in round robin that no other
+port of the group outranks.
+
+The read rate g of a port is the number of its cell reads granted in the
+latest complete window of W cycles (section 6.3), with windows counted from
+reset. A grant counts in the window that holds the cycle after it, and the
+rates of a window apply to the grants from the second cycle of the next. Port
+q outranks port p when g(q) > g(p) + floor(g(p) / 4).
 
 6. Scheduling
 =============

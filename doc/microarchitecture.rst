@@ -440,12 +440,31 @@ ORed with the live ``pfc_pause`` of its port.
 --------------
 
 The dequeue engine grants one cell read a cycle among the ports that offer
-one. Ports whose credit count is above half their limit are granted first,
-and each group is served in round robin. A port that is sending at its rate
-holds few credits, so the preference goes to ports whose MAC FIFO is running
-low. Without it, a 25 Gb/s port of 65-byte frames, which needs a cell read
-every 4.9 cycles against the limit of one every four, loses grants to slower
-ports and falls to about 90% of its rate.
+one. Ports whose credit count is above half their limit form the hungry
+group, which is served first. A port that is sending at its rate holds few
+credits, so the preference goes to ports whose MAC FIFO is running low. An
+offer of a last cell in the cycle after a last-cell grant is removed before
+the groups are formed, so the grant passes to another port rather than being
+lost.
+
+At exactly line rate the 10 Gb/s ports also run shallow MAC FIFOs and join
+the hungry group. A 25 Gb/s port of 65-byte frames needs two reads every 9.8
+cycles against the limit of one every four, so it can lose less than one read
+opportunity per frame. Round robin alone among the hungry ports takes more
+than that from it, and the grant therefore ranks the ports by read rate.
+
+Each port counts its granted reads in a 256-cycle window, from the grant
+registered one cycle later. The count has 7 bits, because a port is read at
+most 64 times a window. At the end of a window the count becomes the port's
+read rate. In the first cycle of the next window a rank matrix is loaded from
+the registered rates, with one bit for each ordered pair of ports, set when
+the second port's rate is more than a quarter above the first's. The compares
+thus run from flops to flops, and the grant reads only flops of the matrix.
+The grant keeps the ports of the served group that no other port of the group
+outranks, which costs an AND of the group with the port's row of the matrix
+and a 16-input OR, and takes the next of them in round robin from the
+existing pointer. The rank is acyclic, so it never empties a group, and the
+grant-valid flag still comes straight from the eligible ports.
 
 4. Memories
 ===========
