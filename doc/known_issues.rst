@@ -29,23 +29,6 @@ known failure still runs in ``make test``, which counts it apart.
        fluid computation (queues 1.00%, services 1.59%, sites 0.67%). Two
        attempts were made at this figure, the owed DWRR turns of section 6.3
        and the change window of the test.
-   * - 25 Gb/s ports fall behind when offered exactly their line rate
-     - ``top_line_rate_exact_1`` fails (known failure). It offers every port
-       of the 16-port mix exactly its line rate in 65-byte frames, after a
-       backlog of 48 frames a port, with every register but PORT_CTRL at its
-       reset value and credits returned 1 to 4 cycles after each beat
-       leaves. In each of its four placements at least one 25 Gb/s port
-       falls more than 0.5% below its rate over the 24,000-cycle window.
-       Ports 8 and 9 sent 24.643 and 24.482 Gb/s (-1.43% and -2.07%), and
-       their MACs were idle for 655 and 896 cycles while a frame of the port
-       had waited more than 172 cycles in the block, so their backlogs grew
-       from 14 to 49 and from 15 to 66 frames. The drawn pairs (2 and 3, 1
-       and 14, 9 and 13) were between -0.31% and -2.34%, and port 14 at
-       -0.31% failed on its backlog alone. Every 10 and 1 Gb/s port is within
-       0.07% with no such idle cycle, and every frame leaves once, in order,
-       with its bytes. The test starts every port's offer in one cycle. In
-       a trial with each port's offer at a random phase, one seed passed all
-       four placements and another failed three.
    * - Shaper misses the clock in full-size synthesis
      - ``make synth`` of the release 1.1 RTL gives the shaper -125 ps on 7
        endpoint bits at the slow corner with ideal wires, from the port bucket
