@@ -621,37 +621,33 @@ module bqt_deq_read
   else $error("one-cell flag disagrees with the descriptor cell count");
 
   // Rank
-  logic grant_outranked;
-  logic rank_not_antisymmetric;
-  logic rank_stale;
-  logic reads_over_limit;
+  logic [PORTS-1:0]            outranked;
+  logic [PORTS-1:0]            over_limit;
+  logic [PORTS-1:0][PORTS-1:0] pair_both_above;
+  logic [PORTS-1:0][PORTS-1:0] pair_stale;
 
   always_comb begin
-    grant_outranked        = 1'b0;
-    rank_not_antisymmetric = 1'b0;
-    rank_stale             = 1'b0;
-    reads_over_limit       = 1'b0;
     for (int p = 0; p < PORTS; p++) begin
-      grant_outranked |= grant[p] && (group & above[p]) != '0;
-      reads_over_limit |= window_reads[p] > READS_W'(READS_MAX);
+      outranked[p]  = (group & above[p]) != '0;
+      over_limit[p] = window_reads[p] > READS_W'(READS_MAX);
       for (int q = 0; q < PORTS; q++) begin
-        rank_not_antisymmetric |= above[p][q] && above[q][p];
-        rank_stale |= above[p][q] != read_rate_above(read_rate[q], read_rate[p]);
+        pair_both_above[p][q] = above[p][q] && above[q][p];
+        pair_stale[p][q]      = above[p][q] != read_rate_above(read_rate[q], read_rate[p]);
       end
     end
   end
 
   bqt_deq_grant_not_outranked :
-  assert property (@(posedge clk) disable iff (!rst_n) !grant_outranked)
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & outranked) == '0)
   else $error("port %0d granted over a port of its group that outranks it", pick.port);
 
   bqt_deq_rank_antisymmetric :
-  assert property (@(posedge clk) disable iff (!rst_n) !rank_not_antisymmetric)
+  assert property (@(posedge clk) disable iff (!rst_n) pair_both_above == '0)
   else $error("two ports rank above each other");
 
   // The rates change at a window's end and the matrix one cycle later
   bqt_deq_rank_follows_rate :
-  assert property (@(posedge clk) disable iff (!rst_n) !rank_load |-> !rank_stale)
+  assert property (@(posedge clk) disable iff (!rst_n) !rank_load |-> pair_stale == '0)
   else $error("rank differs from the read rates of the latest window");
 
   bqt_deq_rank_leaves_grant :
@@ -659,7 +655,7 @@ module bqt_deq_read
   else $error("rank left the group without a port to grant");
 
   bqt_deq_reads_within_window :
-  assert property (@(posedge clk) disable iff (!rst_n) !reads_over_limit)
+  assert property (@(posedge clk) disable iff (!rst_n) over_limit == '0)
   else $error("more cell reads of a port in a window than the read spacing allows");
 
   // Coverage of the frame start, with the readiness that built the offer
