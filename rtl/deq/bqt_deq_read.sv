@@ -362,10 +362,12 @@ module bqt_deq_read
   assign group        = (|hungry) ? hungry : eligible;
   assign grant_valid  = |eligible;
 
-  // The rank is acyclic, so a group that is not empty keeps a best port
+  // The rank is acyclic, so a group that is not empty keeps a best port. It
+  // applies to the hungry ports only, because ranking the others moved the
+  // frame starts of a shaped service enough to cost it its peak rate.
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      group_best[p] = group[p] && (group & above[p]) == '0;
+      group_best[p] = group[p] && (!(|hungry) || (group & above[p]) == '0);
     end
   end
 
@@ -638,7 +640,7 @@ module bqt_deq_read
   end
 
   bqt_deq_grant_not_outranked :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant & outranked) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) !(|hungry) || (grant & outranked) == '0)
   else $error("port %0d granted over a port of its group that outranks it", pick.port);
 
   bqt_deq_rank_antisymmetric :
