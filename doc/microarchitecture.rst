@@ -460,11 +460,12 @@ read rate. In the first cycle of the next window a rank matrix is loaded from
 the registered rates, with one bit for each ordered pair of ports, set when
 the second port's rate is more than a quarter above the first's. The compares
 thus run from flops to flops, and the grant reads only flops of the matrix.
-The grant keeps the ports of the served group that no other port of the group
-outranks, which costs an AND of the group with the port's row of the matrix
+When the hungry group is served, the grant keeps its ports that no other
+port of the group outranks, which costs an AND of the group with the port's row of the matrix
 and a 16-input OR, and takes the next of them in round robin from the
-existing pointer. The rank is acyclic, so it never empties a group, and the
-grant-valid flag still comes straight from the eligible ports.
+existing pointer. The other group is served in plain round robin. The rank
+is acyclic, so it never empties a group, and the grant-valid flag still comes
+straight from the eligible ports.
 
 4. Memories
 ===========
