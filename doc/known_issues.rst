@@ -29,21 +29,48 @@ known failure still runs in ``make test``, which counts it apart.
        fluid computation (queues 1.00%, services 1.59%, sites 0.67%). Two
        attempts were made at this figure, the owed DWRR turns of section 6.3
        and the change window of the test.
-   * - Shaper misses the clock in full-size synthesis
-     - ``make synth`` of the release 1.1 RTL gives the shaper -125 ps on 7
-       endpoint bits at the slow corner with ideal wires, from the port bucket
-       refresh's select register through the 16-port select of the settings
-       and levels and the refresh adders into ``b_room``. Every other unit
-       has +95 ps or more, and the layout estimate meets the clock with 1 ps
-       to spare. The same RTL gave the shaper +140 ps and +153 ps in two
-       other runs, because synthesis trades spare time for area, so a unit's
-       worst slack moves by about 200 ps when any unit changes. One attempt
-       at the path (copies of the select register and the port's rate and
-       burst selected a cycle ahead) reached +63 ps but moved a rate write's
-       effect one cycle past the window of section 8 of the specification,
-       which ``unit_shp`` caught, so it was not kept. The shaper's layout at
-       the layout configuration meets the clock with +493 ps (``make
-       pnr``).
+   * - Shaper's synthesis margin is thin
+     - ``make synth`` of the release 1.2 RTL meets the clock in every unit at
+       the slow corner with ideal wires, the shaper with +54 ps, on the path
+       from the port bucket refresh's select register through the 16-port
+       select of the settings and levels and the refresh adders into
+       ``b_room``. The layout estimate of the same run meets the clock with
+       21 ps to spare. The shaper's RTL is that of release 1.1, whose runs
+       gave it -125, +140 and +153 ps, because synthesis trades spare time
+       for area, so a unit's worst slack moves by about 200 ps when any unit
+       changes. One attempt at the path (copies of the select register and
+       the port's rate and burst selected a cycle ahead) reached +63 ps but
+       moved a rate write's effect one cycle past the window of section 8 of
+       the specification, which ``unit_shp`` caught, so it was not kept. The
+       shaper's layout at the layout configuration meets the clock with
+       +493 ps (``make pnr``).
+   * - Ranks by rate, reasoned rather than proven fair
+     - The port pick ranks ready ports by frame rate (section 6.3 of the
+       specification) and the dequeue engine ranks hungry ports by read rate
+       (section 5.3). A port whose rate in the latest window was zero is
+       outranked by every port of its group with a rate of one or more, and
+       a port held below about four fifths of a peer's rate stays outranked
+       by it. That a lower-ranked port is held back only until the
+       higher-ranked ports fill their MAC FIFOs rests on the line rates
+       adding up to no more than the block's 100 Gb/s. Where a MAC drains
+       faster than its port's rate (the testbench's 46 Gb/s drain), a
+       lower-ranked port can wait until the higher-ranked queues empty. No
+       test provokes such a wait. Ranking the dequeue engine's ports that are
+       not hungry as well made ``top_shaped_siblings_1`` fail (a 3 Gb/s
+       service at 2.923 Gb/s, 34 windows missed), so that group keeps plain
+       round robin. The cause was not traced.
+   * - Exact line-rate test limits
+     - ``top_line_rate_exact_1`` fails a port whose MAC is idle for more than
+       120 cycles of its 24,000-cycle window while one of its frames has
+       waited more than 172 cycles, and a port whose backlog grows by more
+       than four frames. Both limits are the testbench's, not the
+       specification's, which gives no latency for scheduled frames. Every
+       port offer starts in the same cycle, because with random start phases
+       the fault that the test was written for showed on fewer placements
+       (seed 2 passed every placement on the release 1.1 RTL). On that RTL
+       the test failed every placement, with 25 Gb/s ports 0.31% to 2.34%
+       short. On the release 1.2 RTL every port of the four placements is
+       within 0.10%, with no idle cycle while a frame waits.
    * - Port charge reaches the readiness test with no spare cycle
      - The shaper registers each scheduled charge, as the length plus the
        charged port's OVERHEAD, before its port bucket adders, so the port's
@@ -205,7 +232,7 @@ known failure still runs in ``make test``, which counts it apart.
        clock-crossing rule is checked only between the synthesized and
        routed netlists.
    * - Full-size netlist simulation
-     - The full-size synthesized netlist of the release 1.1 RTL passes
+     - The full-size synthesized netlist of the release 1.2 RTL passes
        ``top_smoke_1`` in place of the RTL from unknown state (``make
        gate``), and leaves reset with every control output known (``make
        gate-reset``). The other tests were not run on it. The model does not
