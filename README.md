@@ -132,7 +132,7 @@ long` runs the full-length tests, which `make test` runs in shortened form.
 | Four 25 Gb/s ports, alternating 64 and 65 bytes, and 9,216 bytes | every port within 0.5% | 147.924 Mpps at 64 and 65 bytes, 9,216 bytes within 0.02% | `test` (`top_line_rate_3`) |
 | 16 ports, 64-byte frames, all 1,024 services backlogged | every port within 0.5%, 148.8 Mpps | within 0.16%, 148.813 Mpps | `test` (`top_line_rate_4`) |
 | 16 ports, alternating 64 and 65 bytes, all services backlogged | every port within 0.5% | within 0.23%, 147.942 Mpps | `test` (`top_line_rate_5`) |
-| 16 ports at 64 and 65 bytes and alternating, 200,000-cycle window | every port within 0.5% | within 0.09% at 64 and 65 bytes (148.810 and 147.058 Mpps), within 0.11% alternating (147.928 Mpps) | `long` (`line_rate_mix16`, `line_rate_mix16_alternate`) |
+| 16 ports at 64 and 65 bytes and alternating, 200,000-cycle window | every port within 0.5% | within 0.09% at 64 and 65 bytes (148.806 and 147.060 Mpps), within 0.11% alternating (147.929 and 147.928 Mpps) | `long` (`line_rate_mix16`, `line_rate_mix16_alternate`) |
 | Four 25 Gb/s ports at 1,518, 9,216 and mixed sizes, 200,000-cycle window | every port within 0.5% | within 0.002% | `long` (`line_rate_large`, `line_rate_large_mixed`) |
 | Service bound of the specification, 16 ports at 64 bytes | 13,716 bytes | longest gap 4,032 bytes | `test` (`top_line_rate_4`) |
 | DWRR shares against the fluid model | within 2% | queues within 1.00%, services 1.59%, sites 0.67% | `test` (`top_shaping_1`) |
