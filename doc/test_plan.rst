@@ -466,9 +466,10 @@ Review.
      - ``unit_ram``
    * - Same-word refresh and charge of a shaper bucket at all 64 offsets
      - ``unit_shp``
-   * - Port readiness, the urgency bound and the two round-robin groups of
-       section 6.3 of the specification, against the testbench's own model,
-       with credit rates at, below and above the bound
+   * - Port readiness, the urgency bound, the rank by frame rate and the two
+       round-robin groups of section 6.3 of the specification, against the
+       testbench's own model, with credit rates at, below and above the bound
+       and frame rates that change at window ends
      - ``unit_sched_port``
 
 3. Cover points
