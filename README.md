@@ -156,7 +156,7 @@ long` runs the full-length tests, which `make test` runs in shortened form.
 | Setup at 2.777 ns, ideal wires, every unit | 0 ps or more (project aim +100 ps) | +54 ps in the shaper's port bucket refresh (known issue), +135 ps (scheduler), +171 ps (admission), +429 ps or more elsewhere | `synth` |
 | Setup at 2.777 ns, layout estimate with clock tree | 0 ps or more | +21 ps | `synth` |
 | Proofs | every task passes | 7 of 7, allocator, link table, list order and head views (one and two services) unbounded, at four cells and four queues | `formal` |
-| Drawn one-line faults (deliberate test bugs in copies of the RTL) | each killed, proved equivalent or waived, at most two waived | 44 rows of release 1.0: 36 killed, 6 proved equivalent, 2 waived. 8 rows drawn from the lines changed since, each run alone: 3 killed by their drawn test, 1 by a catch test, 2 proved equivalent, 2 open (known issue). 8 rows drawn from the port pick's rank by frame rate, three at a time: 8 killed by their drawn test | `mutants` |
+| Drawn one-line faults (deliberate test bugs in copies of the RTL) | each killed, proved equivalent or waived, at most two waived | 44 rows of release 1.0: 36 killed, 6 proved equivalent, 2 waived. 8 rows drawn from the lines changed since, each run alone: 3 killed by their drawn test, 1 by a catch test, 2 proved equivalent, 2 open (known issue). 8 rows drawn from the port pick's rank by frame rate, three at a time: 8 killed by their drawn test. 6 rows drawn from the dequeue read grant's rank by read rate, three at a time: 6 killed by their drawn test, each by an assertion of the read grant | `mutants` |
 | Routing of the eight units at the layout configuration | every net routed, no router DRC violation | none unrouted, no violation | `pnr` |
 | Setup and hold at 2.777 ns and the APB clock, WC and BC corners | 0 ps or more | setup +493 ps (shaper, WC), hold +8 ps (cell buffer, BC) at worst | `pnr` |
 | Shaper cells at the layout configuration | under 40,000 | 37,264 entering the floorplan, 39,679 after layout | `pnr` |
