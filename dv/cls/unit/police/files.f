@@ -8,5 +8,7 @@ rtl/cls/police/bqt_cls_police_csr.sv
 rtl/cls/police/bqt_cls_police.sv
 -y dv/macros
 +libext+.v
+dv/cls/tb/bqt_cls_police_check.sv
+dv/cls/tb/bqt_cls_police_bind.sv
 dv/cls/unit/police/bqt_cls_police_tb.sv
 dv/cls/model/bqt_cls_model.c
