@@ -27,12 +27,18 @@ following table.
      - Layout has not been run on the classifier. Its 31 planted faults run in CI (``make mutants-cls``): 27
        are killed, 2 proved equivalent and 2 waived with reasons in the
        table (m10, m11).
-   * - No proofs in CI
-     - No formal proof of the classifier runs in ``make formal``. A proof of
-       the frame buffer and egress (nothing lost, repeated or reordered, and
-       a bound on the ingress wait) and a proof of the policer's bypassed
-       pipeline were being written and had not passed every task, so neither
-       is part of this landing.
+   * - Proofs bounded, small and narrowed
+     - The proofs of ``make formal`` (Classifier Test Plan, section 8) run at
+       8 beats, 4 records and frames of 3 written beats, and at 2 policers
+       and 2 profiles. Only the frame buffer and egress's ownership, order
+       and data are proven unbounded. The waits are proven from reset to
+       depth 22, the policer's loop entry to depth 34, and its color and
+       levels to depth 18 with rates below 256 and elapsed times below 64
+       cycles, so the products of the upper three rate bytes and long
+       elapsed times are checked only in simulation. Data and ``tuser`` are
+       compared on 2 bits, and ``tkeep`` takes only masks contiguous from
+       byte 0 and those masks with byte 0 cleared. The parser, lookup and
+       register unit have no proof.
 
 1.2 Design
 ----------
@@ -106,6 +112,21 @@ The design issues are given in the following table.
      - Frames and sweep fills on a policer with profile 0 still update its
        stamp. No output shows it, because a write of the policer stamps it
        again when its profile changes.
+   * - Idle cycle before a queued decision
+     - Found by a cover point added for a probe to the frame buffer proof's
+       harness, and kept in neither the proof nor a test. Section 4.9 of the specification promises that, with the next
+       frame's decision present and ``m_axis_tready`` high, its first beat
+       follows the last beat of the frame before it with no idle cycle. At 8
+       beats and 4 records, with decisions one a slot, ``m_axis_tready`` low
+       while one-beat frames are decided and then high for 4 cycles, egress
+       sends one of them a cycle. A decision that arrives while the front
+       holds one entry, a queue RAM read is landing and the RAM is empty can
+       neither bypass nor be read that cycle. The frame decided 4 cycles
+       before the last beat ahead of it leaves, with no dropped frame
+       between, is expected in the next cycle, and ``m_axis_tvalid`` is low
+       for one cycle instead. Not yet reproduced at full size. The proofs do
+       not check this gap, and the testbench checks gaps only on late frames
+       (section 1.3).
    * - Register answers with an error
      - The register unit returns zero for a lookup or police answer that
        carries an error, whatever data came with it.
@@ -299,3 +320,22 @@ Test Plan gives the tests named here.
        part took 5 minutes 34 s and 15.6 minutes of CPU with its builds in
        the jobs of make. CI's last run took 37 minutes against its aim of
        30, and ``make ci`` has not been timed with these jobs.
+   * - Proof properties sample the traffic in simulation
+     - The bound frame checker follows one frame at a time, picked at random
+       at a SOP, and compares one of its beats, and each policer level's
+       checker follows one policer at a time, taken at a policer write. A run
+       checks only part of its frames and operations this way and prints the
+       numbers at its end. Over the 41 classifier runs of ``make test`` they
+       tracked 9,246 frames, compared 2,627 tracked beats and checked
+       120,917 policer operations, but only 3 frames and 33 operations in
+       ``top_cls_smoke_1``. The wait checks stop for the rest of a run once
+       a decision comes more than 28 cycles after its last beat.
+   * - Profile-0 stamps follow the design
+     - The policer reference stamps every operation with its time, as the
+       level does for profile 0 (section 1.2), so no check would see a
+       change of that behaviour.
+   * - Delay figures differ between the documents
+     - The Classifier Interface Specification (section 4.10) gives T = 28
+       cycles, D = 305 and at most 173 beats held, the Classifier
+       Microarchitecture (sections 2.5 and 2.6) T = 27, D = 304 and 172. The
+       bound wait checks take T = 28.

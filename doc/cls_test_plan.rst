@@ -200,6 +200,9 @@ its arguments.
    * - ``coverage``, ``coverage-cls``
      - Line, branch and cover-point coverage under Verilator (section 7),
        ``coverage-cls`` without the tests of Bequia-TM
+   * - ``formal``
+     - Proofs of the frame buffer, egress and policer level (section 8)
+       beside those of Bequia-TM
 
 1.11 Planted faults
 -------------------
@@ -888,3 +891,150 @@ The figures of one ``make coverage`` run are given in the following table.
 Every unit and the whole folder meet the goal, all 42 runs passed, and all 43
 cover points were hit. The 12 lines not counted are given in the Classifier
 Known Issues.
+
+8. Proofs
+=========
+
+8.1 Checks
+----------
+
+The frame buffer with egress, and one policer level, are proven with
+SymbiYosys at small sizes (``formal/cls_buf`` and ``formal/cls_police``). Each
+proof drives its units from a harness and checks them with a checker module
+in ``dv/cls/tb``. The same checker is bound into ``bqt_cls_top`` in every
+top-level test and into both policer levels in the policer unit tests, where
+its properties run as concurrent assertions on every run. A proof reads each
+property as a clocked assertion of one expression, and the simulator as an
+implication.
+
+The frame checker tracks one frame from its SOP, with one of its written
+beats, that beat's data and its decision's ``tuser``. It counts the frames
+ahead of it in arrival order, so it knows which decision, frees and
+``m_axis`` beats are the frame's own. Beside it, the checker keeps its own
+ring of beats and its own count of records. Its properties are given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Check
+   * - Ownership
+     - A beat is written only into a free slot and a SOP takes a free
+       record. Frees hand back beats of complete frames not yet freed, and
+       reads stay within them. The tracked frame's frees follow those of the
+       frames ahead, add up to its beats and end with ``last``. Its beat's
+       slot is freed only by its own frame, after the read when the frame is
+       kept, and is read only once the frame is decided and kept
+   * - Order and data
+     - No beat leaves unless a kept frame is owed. Once the kept frames
+       ahead have left, the next beat is the tracked frame's, which must be
+       kept. Its beats leave in order with ``tlast`` on the last only, its
+       decision's ``tuser`` on all, and the tracked beat's data and
+       ``tkeep``
+   * - Waits
+     - While every decision comes within T cycles of its last beat and the
+       post-reset sweep is over: with ``m_axis_tready`` high since reset the
+       buffer holds at most M + T + 1 beats, after three cycles of it the
+       buffer is not full, and from its offer a SOP waits at most H + 2
+       cycles (section 2.5 of the Classifier Microarchitecture)
+
+The policer checker keeps one policer of a level and updates it from sections
+4.2 to 4.4 and 4.7 of the specification, one operation at a time in issue
+order. A policer write takes effect between the operations issued before and
+after it, and a profile commit for operations issued up to one cycle before
+it (section 5.8 of the microarchitecture). Each operation must enter the
+update loop with the levels that the operation before it left, or that a
+write set, with its profile and the time since that one's stamp. Its color
+and both levels must then equal the reference's. After each check the
+reference takes the level's result as its state, which changes nothing while
+the check holds, and keeps the proof to one update at a time.
+
+8.2 Tasks
+---------
+
+The proof tasks are given in the following table. The times are the
+process times of one ``make formal`` run, each task on one core. Together
+they took 512 s of CPU, and 715 s by the clock on a machine that other jobs
+loaded to about 20 runnable tasks on 8 cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 44 20 16
+
+   * - Task
+     - Size and environment
+     - Kind
+     - Time
+   * - ``bqt_cls_buf:frames``
+     - 8 beats, 4 records, frames of up to 3 written beats and of any
+       length, any decision delay, ``tkeep`` contiguous over 0 to 64 bytes
+       or with byte 0 cleared, 2 bits of data and ``tuser`` compared
+     - Ownership, order and data by induction of length 2, unbounded
+     - 120 s
+   * - ``bqt_cls_buf:wait``
+     - As above, every decision within T = 3 cycles of its last beat and at
+       most one a slot
+     - Waits, ownership, order and data from reset to depth 22
+     - 219 s
+   * - ``bqt_cls_buf:cover``
+     - As ``wait``
+     - Cover points, 24 steps
+     - 8 s
+   * - ``bqt_cls_police:loop``
+     - 2 policers, 2 profiles, any rates, bursts, lengths, tokens and times
+     - Entry into the update loop, from reset to depth 34
+     - 69 s
+   * - ``bqt_cls_police:update``
+     - As ``loop`` with one operation, rates below 256 and elapsed times
+       below 64 cycles
+     - Color and levels, from reset to depth 18
+     - 90 s
+   * - ``bqt_cls_police:cover``
+     - As ``loop``
+     - Cover points, 30 steps
+     - 6 s
+
+The induction of ``frames`` rests on invariants in the harness that tie the
+buffer's pointers and counts, egress's decision queue and output pipeline, and
+a ghost copy of which pipeline entry holds which beat, to the checker's own
+counts. They are proven with the checks. At these sizes the wait bounds are 7
+beats (M + T + 1), 3 cycles behind a full buffer and 5 cycles for a record
+(H + 2). The cover task reaches every record taken by step 11 and a full
+buffer by step 13, so depth 22 leaves 9 cycles or more past them, longer than
+each bound. The policer's bypass spans the five slots before an operation and
+its write-back comes 10 cycles after the issue. After the 2-cycle post-reset
+sweep, a profile commit and a policer write, depth 34 holds 14 slots of
+operations, and the cover task reaches every bypass source by step 14. The
+cover tasks reach, within those depths, a
+tracked frame's last beat leaving with its data, a tracked dropped frame
+freed, a full buffer, every record taken, the decision queue's RAM, a frame
+above the length limit, a SOP waiting 3 cycles, every bypass source from one
+to five slots back, an operation killed by a write, a state read after a
+write-back, and yellow and red.
+
+8.3 Faults
+----------
+
+Each task was run on copies of the RTL with a fault planted by hand, and the
+bound checkers were run on the same copies in the simulator. The outcomes are
+given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Fault
+     - Outcome
+   * - Egress writes a skid entry at its read pointer
+     - ``wait`` fails at step 10 on the harness's invariants, and at step 11
+       on the checker's data check when the invariants are left out. ``top_cls_backpressure_1`` fails on the bound checks of
+       owed frames, ``tuser`` and ``tlast``, on egress's own ``tuser``
+       assertion and on its scoreboard
+   * - The level's bypass from two slots back reads the history register
+     - ``loop`` fails at step 16. ``unit_cls_police`` fails on the bound
+       loop entry, color and level checks and on its own checks
+   * - The loop's carry select ignores the low carry
+     - ``update`` fails at step 14 on the color. ``unit_cls_police`` fails
+       on the bound level check and on its own level reads

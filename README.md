@@ -76,7 +76,7 @@ register that gates `bqt_adm` and `bqt_regs`.
 make lint         # Verilator -Wall and slang on both top levels
 make elab         # synthesis reads both designs: no latch, loop or bad driver
 make test         # unit and top-level tests of both blocks in the simulator
-make formal       # proofs of the allocator and the queue lists
+make formal       # proofs of the allocator, the queue lists, and the classifier's buffer, egress and policer
 make mutants      # the planted faults of dv/mutants/mutants.tsv
 make mutants-cls  # the classifier's planted faults of dv/cls/mutants/mutants.tsv
 make model-cls-test  # self-test of the classifier's reference model
@@ -265,6 +265,7 @@ The classifier's figures were measured by the make target named with each.
 | Every kept frame's bytes, order and `tuser`, every drop and its reason, every counter | equal to the model | equal in every classifier test | `test` |
 | Combined run into Bequia-TM with a 4 us upstream response plus the classifier's delay | no lossless drop | none, headroom high-water at most 178 of 452 cells | `test` (`top_cls_combined_1`) |
 | Planted faults (deliberate test bugs in copies of the RTL) | each killed, proved equivalent or waived, at most two waived | 31 rows, run three at a time on the RTL with narrowed index fields: 27 killed, 2 proved equivalent, 2 waived | `mutants-cls` |
+| Proofs of the frame buffer with egress, and of a policer level, at small sizes | every task passes | 6 of 6: ownership, order and data unbounded, the waits to depth 22, the policer's loop entry to depth 34 and its update to depth 18 (known issue) | `formal` |
 | Lines and branches of `rtl/cls/` under Verilator | 90% each, in every unit and over the whole | 99.1% and 98.6%, every unit at least 96.7% of lines and 97.5% of branches | `coverage` |
 | Cover points of the Classifier Test Plan | every point hit | 43 of 43 | `coverage` |
 
