@@ -10,9 +10,11 @@ PNR_CORES      ?= 4
 PNR_SYNTH_CORES ?= 3
 PNR_ROUTER     ?= $(shell command -v laypnr)
 
-# Files whose content decides a unit's layout, beside the unit's flat reference
-PNR_LAYOUT_INPUTS = $(PNR_CONFIG) syn/pnr/constraint.sdc syn/pnr/signoff.tcl tools/pnr_synth.tcl
-PNR_EQUIV_INPUTS  = $(PNR_LAYOUT_INPUTS) tools/pnr_flow.mk
+# Files whose content decides a unit's layout, beside the unit's flat reference.
+# PNR_CONFIG_READS names the files that PNR_CONFIG reads beyond these, and
+# PNR_EQUIV_READS those that hold settings of the equivalence step alone.
+PNR_LAYOUT_INPUTS = $(PNR_CONFIG) $(PNR_CONFIG_READS) syn/pnr/constraint.sdc syn/pnr/signoff.tcl tools/pnr_synth.tcl
+PNR_EQUIV_INPUTS  = $(PNR_LAYOUT_INPUTS) $(PNR_EQUIV_READS) tools/pnr_flow.mk
 
 # Both makes run in the project root and get absolute paths. The flow's own
 # make runs one step at a time, because under a parallel make it asks for
@@ -83,3 +85,5 @@ $(PNR_DIR)/%.equiv: $(PNR_DIR)/%.done $(PNR_DIR)/keys/%.equiv
 	@$(PNR_FLOW) -f tools/pnr_flow.mk BQT_UNIT=$* bqt-equiv > $(PNR_DIR)/bqt_$*.equiv.log 2>&1 \
 	    || { cat $(PNR_DIR)/equiv/bqt_$*/verdict.txt; exit 1; }
 	@touch $@
+
+include tools/pnr_cls.mk
