@@ -23,9 +23,52 @@ following table.
    * - Not released
      - ID reads revision 0.1, and section 5.2 of the Classifier Interface
        Specification states that the block has not been released.
-   * - Layout not run
-     - Layout has not been run on the classifier. Its 31 planted faults run in CI (``make mutants-cls``): 27
-       are killed, 2 proved equivalent and 2 waived with reasons in the
+   * - Layout of three units not clean
+     - ``make pnr-cls`` wires every net of every unit, but leaves router DRC
+       violations in the lookup (713, of which 135 are shorts), the policer
+       (2,484, 445 shorts) and the register unit (431, 84 shorts). Nearly
+       all lie on the horizontal pin layer at the pin columns of the
+       register-file macros, where a column faces another macro's pins or
+       the ports at the die's edge. No parasitics are extracted from wires
+       with shorts, so these units are not timed at sign-off and the target
+       fails. The estimate after global routing met both corners in each,
+       with worst setup slack of +1,100 ps, +709 ps and +1,057 ps and worst
+       hold slack of +17 ps, +19 ps and +27 ps. A unit whose layout stops
+       is laid out again at every run of the target. No RTL was changed.
+   * - Layout settings tried
+     - With the traffic manager's settings alone the router left between
+       370 and 19,557 violations in each unit with macros, and unrouted
+       nets in the lookup, the policer and the register unit. Moving each
+       macro so that its pin column lies off the vertical tracks cleared
+       the egress unit and left 319, 410, 2,501 and 431 violations in the
+       frame buffer, lookup, policer and register unit. A 5 um halo in a
+       core at 30% utilization then cleared the frame buffer and brought the
+       policer to 1,895, but raised the lookup to 847 and the register unit
+       to 640, so only the frame buffer and the policer keep it. The lookup
+       and the policer were last synthesized again with every register kept,
+       for the equivalence proof, and routed with 713 and 2,484 violations.
+   * - Frame buffer misses hold at its inputs
+     - The frame buffer routes clean, but its hold slack is -130 ps at the
+       slow corner and -65 ps at the fast one, on 187 endpoints. Each
+       failing path runs from an input port (such as ``frame_free`` or
+       ``s_axis_tdata``) through a few gates into a register. The clock
+       tree reaches these registers about 310 ps after ``clk``, the inputs'
+       minimum delay is 2% of the period (56 ps), and hold repair stopped at
+       its limit on added buffers. The wider halo and larger core that clear
+       the routing also lengthen the tree. Hold on such a path is mended in
+       layout, so no RTL fix is indicated.
+   * - Units laid out alone
+     - Each unit is laid out alone, with 30% of the core period outside it
+       at every port between units, as in the traffic manager, so the units
+       are not proven to meet the clock once joined. Device ports keep the
+       budgets of the classifier's top-level constraints.
+   * - Routed netlists of three units checked by hand
+     - The target proves only units whose layout finished. The routed
+       netlists of the lookup, the policer and the register unit were proven
+       equal to their RTL by the target's equivalence step run by hand.
+   * - Two planted faults waived
+     - The classifier's 31 planted faults run in CI (``make mutants-cls``):
+       27 are killed, 2 proved equivalent and 2 waived with reasons in the
        table (m10, m11).
    * - Proofs bounded, small and narrowed
      - The proofs of ``make formal`` (Classifier Test Plan, section 8) run at

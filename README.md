@@ -86,6 +86,7 @@ make ci           # lint, elab, frame checks, model self-test, then formal, muta
 make long         # full-length line-rate, shaping, lossless, pause and topology runs
 make synth        # full-size synthesis at the slow corner
 make pnr          # synthesis, layout and equivalence of each unit at a small size
+make pnr-cls      # the same for each classifier unit at full size
 make gate-reset   # the full-size synthesized top leaves reset from unknown state
 make gate         # the full-size synthesized netlist in place of the RTL on one test (GATE_TEST)
 ```
@@ -283,4 +284,36 @@ spare.
 | bqt_cls_egress | 8,041 | 2 | 1,760 | +729 |
 | bqt_cls_regs | 25,921 | 30 | 12,459 | +428 |
 
-Not yet run for the classifier: layout. See the Classifier Known Issues.
+`make pnr-cls` lays the classifier out unit by unit in `build/pnr_cls`. The
+whole classifier is about 90,000 cells (`make synth-cls`), past the 40,000
+cells up to which a block is laid out whole, but each of its six units stays
+under 40,000 cells at full size. Every unit is therefore synthesized and laid
+out at full size (`BQT_CLS_CFG_FULL`), none at `BQT_CLS_CFG_SMALL`. The flow,
+corners and constraints are those of `make pnr`, with the constraint file
+`syn/pnr/constraint.sdc` and the settings file `syn/pnr/cls_config.mk`. That
+file reads the traffic manager's settings and changes the sources, moves
+each macro so that its pin column lies off the vertical routing tracks, and
+gives the frame buffer and the policer a 5 um macro halo in a core at 30%
+utilization. A unit is laid out again only when its flat reference or its
+settings change.
+
+The following table gives each unit's figures from `make pnr-cls` on the
+current RTL, with slack at the slow (WC) and fast (BC) corners. Three units
+meet every check. The frame buffer misses hold, and three units are left with
+router DRC violations, so the target fails (Classifier Known Issues).
+
+| Unit | Cells (netlist / after layout) | Unrouted nets | Router DRC violations | Setup WC / BC (ps) | Hold WC / BC (ps) | Routed netlist equal to RTL |
+|---|---|---|---|---|---|---|
+| bqt_cls_buf | 4,775 / 14,029 | 0 | 0 | +715 / +1,321 | -130 / -65 | proven |
+| bqt_cls_parse | 3,010 / 4,350 | 0 | 0 | +1,352 / +1,676 | +19 / +24 | proven |
+| bqt_cls_lookup | 22,978 / not reported | 0 | 713 | not timed | not timed | proven by hand |
+| bqt_cls_police | 28,208 / not reported | 0 | 2,484 | not timed | not timed | proven by hand |
+| bqt_cls_egress | 7,997 / 13,846 | 0 | 0 | +1,277 / +1,609 | +33 / +20 | proven |
+| bqt_cls_regs | 26,884 / not reported | 0 | 431 | not timed | not timed | proven by hand |
+
+No timed unit has negative setup slack, so setup TNS is zero at both
+corners. The frame buffer's hold misses sum to -12,281 ps over 187 endpoints
+in the flow's final report. The three units with violations are not timed,
+because their wires hold shorts, from which no parasitics are extracted. The
+target proves only units whose layout finished, so the routed netlists of
+these units were checked by its equivalence step run by hand.
