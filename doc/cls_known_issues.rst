@@ -139,12 +139,15 @@ The design issues are given in the following table.
      - The policer takes 151 of the classifier's 226 register-file macros in
        ``make synth-cls``, most of them for the class policer state, as the
        RAM wrapper chose them.
-   * - Synthesis slack moves from run to run
-     - The layout estimate of ``make synth-cls`` met the clock with 304 ps to
-       spare, on a path inside the class policer. An earlier run of the same
-       target met it with 80 ps, on the path from the register unit's update
-       stage through its byte adder to its fetch register, because synthesis
-       trades spare time for area.
+   * - Register unit's synthesis margin is thin
+     - ``make synth-cls`` of the RTL with narrowed index fields gives the
+       register unit +34 ps at the slow corner with ideal wires, and its
+       layout estimate meets the clock with 1 ps to spare, on the path from
+       the service counters' update stage (``apply_q``) to their fetch
+       register (``fetched_q``). Runs before the narrowing met the estimate
+       with 304 ps (a path inside the class policer) and 80 ps (the same
+       register-unit path), because synthesis trades spare time for area.
+       The path has not been reworked.
    * - Policer levels read late
      - A read of SPOLICER or CPOLICER captures LEVEL_C and LEVEL_P as the
        policer's state stood up to about 10 cycles earlier, so it can miss

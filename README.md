@@ -270,19 +270,20 @@ The classifier's figures were measured by the make target named with each.
 | Lines and branches of `rtl/cls/` under Verilator | 90% each, in every unit and over the whole | 99.1% and 98.6%, every unit at least 96.7% of lines and 97.5% of branches | `coverage` |
 | Cover points of the Classifier Test Plan | every point hit | 43 of 43 | `coverage` |
 
-Cells, macros and worst slack per unit of the full-size classifier, from one
-`make synth-cls` run at the slow corner with ideal clocks and wires by
-fan-out. The layout estimate of the same run meets 2.777 ns with 304 ps to
-spare.
+Cells, macros and worst slack per unit of the full-size classifier with its
+narrowed index fields, from one `make synth-cls` run at the slow corner with
+ideal clocks and wires by fan-out. The layout estimate of the same run meets
+2.777 ns with 1 ps to spare, on a path of the register unit's service
+counters (Classifier Known Issues).
 
 | Unit | Cells | Macros | Area (um2, with macros) | Worst slack (ps) |
 |---|---|---|---|---|
-| bqt_cls_buf | 2,682 | 16 | 4,780 | +635 |
-| bqt_cls_parse | 3,002 | 0 | 443 | +1,475 |
-| bqt_cls_lookup | 22,843 | 27 | 11,026 | +1,204 |
-| bqt_cls_police | 27,366 | 151 | 45,796 | +382 |
-| bqt_cls_egress | 8,041 | 2 | 1,760 | +729 |
-| bqt_cls_regs | 25,921 | 30 | 12,459 | +428 |
+| bqt_cls_buf | 2,683 | 16 | 4,781 | +634 |
+| bqt_cls_parse | 3,005 | 0 | 443 | +1,454 |
+| bqt_cls_lookup | 22,728 | 27 | 11,024 | +1,206 |
+| bqt_cls_police | 27,178 | 151 | 45,789 | +385 |
+| bqt_cls_egress | 8,023 | 2 | 1,758 | +550 |
+| bqt_cls_regs | 26,021 | 30 | 12,468 | +34 |
 
 `make pnr-cls` lays the classifier out unit by unit in `build/pnr_cls`. The
 whole classifier is about 90,000 cells (`make synth-cls`), past the 40,000
