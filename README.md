@@ -164,8 +164,8 @@ long` runs the full-length tests, which `make test` runs in shortened form.
 | Routed netlist equal to its RTL, with every unknown value held to the RTL | proven for every unit | 8 of 8 | `pnr` |
 | Full-size synthesized netlist in the top-level testbench, from unknown state | passes one top-level test | `top_smoke_1` passes (60 s, peak 1.8 GB) | `gate` (`GATE_TEST`) |
 | Full-size synthesized top leaves reset from unknown state | every control output known | known on every edge after the reset synchronizers, 8,306 core and 2,238 APB edges | `gate-reset` |
-| RTL lines and branches under Verilator | 90% each | 99.2% and 98.0% on the release 1.0 RTL, not yet measured on 1.1 | `coverage` |
-| Cover points of the test plan | every point hit | 83 of 83 on the release 1.0 RTL, not yet measured on 1.1 | `coverage` |
+| RTL lines and branches under Verilator | 90% each | 99.2% and 97.9%, measured with the port pick's rank but before the read grant's rank joined | `coverage` |
+| Cover points of the test plan | every point hit | 82 of 82 in the same run | `coverage` |
 
 `make pnr` ran on the release 1.2 RTL. Every unit was laid out from it, every
 net was routed with no router DRC violation, no setup or hold slack was
