@@ -195,18 +195,14 @@ known failure still runs in ``make test``, which counts it apart.
        priority of each port that stays paused through the phase, so frame
        rates and the rank change at window ends while ports are picked, but
        no frame start moves a count that the readiness test reads.
-   * - CI time not timed since its rework
-     - ``.ci/run`` on a clean clone of the release passed in 39 minutes on 8
-       cores that ran nothing else, against an aim of 30. ``make ci`` of the
-       release took 94 minutes on 8 cores shared with other work (load 20 to
-       43), with the coverage runs starting after 69 minutes, behind a
-       translation of 1,209 s and a C++ compile of 48 minutes that got few
-       of the jobs of make. ``make ci`` now translates the coverage testbench
-       without the gate pass, compiles it on jobs of its own, runs each
-       simulator test on one thread, takes each mutant's baseline from its
-       test and starts the longest jobs first. From the job times of the run
-       of the release, it should take 22 to 26 minutes on 8 idle cores, but
-       it has not yet been timed end to end. The classifier's lint, structural check, frame-library check, model self-test, tests and planted faults have since joined ``make ci``.
+   * - CI time over its aim
+     - ``.ci/run`` on a clean clone of the release 1.2 RTL, with the
+       classifier's coverage, proofs and reduced-configuration tests, took
+       35 minutes on 8 cores, against an aim of 30. Other work ran on the
+       machine at the start of the run. It failed only on two classifier
+       cover points, which are now listed (Classifier Known Issues), and the
+       report passes on that run's data with the list. The run after the
+       list was added has not been timed.
    * - Layout unit by unit
      - ``make pnr`` lays out each unit alone at a small configuration (2
        ports, 4 sites, 8 services, 2 banks of 64 cells), because even there

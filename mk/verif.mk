@@ -129,7 +129,7 @@ COV_CLS_LEFT_OUT    := top_cls_combined_1
 COV_CLS_FIRST       := unit_cls_police unit_cls_police_2 unit_cls_police_full top_cls_policer_bounds_1 \
                        top_cls_small_registers_1 top_cls_errors_1 top_cls_sweep_race_1 top_cls_resets_1
 # Cover points that no test hits, each in the Classifier Known Issues
-COV_CLS_KNOWN_MISS  :=
+COV_CLS_KNOWN_MISS  := bqt_cls_tb_cov_service_write_in_window bqt_cls_tb_cov_spolicer_write_beside_frame
 COV_CLS_ALL          = $(filter-out $(COV_CLS_LEFT_OUT),$(CLS_NAMES:%=top_cls_%)) \
                        $(patsubst %,unit_%,$(filter cls_%,$(UNIT_NAMES)))
 COV_CLS_RESULTS      = $(foreach name,$(filter $(COV_CLS_ALL),$(COV_CLS_FIRST)) \

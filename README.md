@@ -268,7 +268,7 @@ The classifier's figures were measured by the make target named with each.
 | Planted faults (deliberate test bugs in copies of the RTL) | each killed, proved equivalent or waived, at most two waived | 31 rows, run three at a time on the RTL with narrowed index fields: 27 killed, 2 proved equivalent, 2 waived | `mutants-cls` |
 | Proofs of the frame buffer with egress, and of a policer level, at small sizes | every task passes | 6 of 6: ownership, order and data unbounded, the waits to depth 22, the policer's loop entry to depth 34 and its update to depth 18 (known issue) | `formal` |
 | Lines and branches of `rtl/cls/` under Verilator | 90% each, in every unit and over the whole | 99.1% and 98.6%, every unit at least 96.7% of lines and 97.5% of branches | `coverage` |
-| Cover points of the Classifier Test Plan | every point hit | 43 of 43 | `coverage` |
+| Cover points of the Classifier Test Plan | every point hit | 41 of 43, two no longer hit (known issue) | `coverage` |
 
 Cells, macros and worst slack per unit of the full-size classifier with its
 narrowed index fields, from one `make synth-cls` run at the slow corner with
