@@ -102,7 +102,8 @@ asserted.
      - async
      - none
      - Core reset, active low. Asserted asynchronously and released inside the
-       block through a two-stage synchronizer on ``clk``
+       block through a two-stage synchronizer on ``clk``. Held asserted
+       for at least two cycles of its clock
    * - ``s_axis_tvalid``
      - in
      - 1
@@ -187,7 +188,8 @@ asserted.
      - async
      - none
      - APB reset, active low. Asserted asynchronously and released inside the
-       block through a two-stage synchronizer on ``pclk``
+       block through a two-stage synchronizer on ``pclk``. Held asserted
+       for at least two cycles of its clock
    * - ``psel``, ``penable``, ``pwrite``
      - in
      - 1 each

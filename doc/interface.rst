@@ -55,7 +55,8 @@ asserted.
      - async
      - none
      - Core reset, active low. Asserted asynchronously and released inside the
-       block through a two-stage synchronizer on ``clk``
+       block through a two-stage synchronizer on ``clk``. Held asserted
+       for at least two cycles of its clock
    * - ``s_axis_tvalid``
      - in
      - 1
@@ -166,7 +167,8 @@ asserted.
      - async
      - none
      - APB reset, active low. Asserted asynchronously and released inside the
-       block through a two-stage synchronizer on ``pclk``
+       block through a two-stage synchronizer on ``pclk``. Held asserted
+       for at least two cycles of its clock
    * - ``psel``, ``penable``, ``pwrite``
      - in
      - 1 each
@@ -295,11 +297,11 @@ beat to one per slot. At 100 Gb/s of 64-byte frames (148.8 Mpps)
 
 Admission decides once per frame from the occupancy at one cycle between the
 acceptance of the SOP beat and eight cycles later. Every beat of every earlier
-admitted frame is charged by then. A release (section 4.6) takes effect after
-the frame's last cell was read and no later than the cycle in which the frame's
-last beat is first presented on egress with ``m_axis_tvalid``, so a release in
-that window may or may not be seen by a decision. A dropped frame writes no
-cell and charges nothing.
+admitted frame is charged by then. The frame's own beats are not counted. A
+release (section 4.6) takes effect after the frame's last cell was read and no
+later than the cycle in which the frame's last beat is first presented on
+egress with ``m_axis_tvalid``, so a release in that window may or may not be
+seen by a decision. A dropped frame writes no cell and charges nothing.
 
 The tests are made in the following order, and the first that applies gives the
 outcome.
@@ -348,10 +350,11 @@ entry. N, E[p] and S are defined in section 4.7.
 --------------------
 
 The shared, headroom and express pools and the per-pair counts are charged one
-cell for each kept beat of an admitted frame as the beat is accepted. The pair
-index is i = 2 x in_port + c, where c is the lossless class (0 or 1). A
-lossless frame in the shared pool adds to its pair's shared count, and a frame
-in the headroom pool to its pair's headroom count.
+cell for each kept beat of an admitted frame as the beat is accepted (beats
+accepted before the decision are charged at the decision). The pair index is
+i = 2 x in_port + c, where c is the lossless class (0 or 1). A lossless frame
+in the shared pool adds to its pair's shared count, and a frame in the headroom
+pool to its pair's headroom count.
 
 Each regular queue has a cell count, which is charged with the frame's cells
 when its last beat is accepted. A decision sees the count of every earlier frame
@@ -502,7 +505,8 @@ The edge cases are given in the following table.
 Each frame leaves as its cells in order, one beat per cell, with
 ``m_axis_tlast`` on the last. ``m_axis_tkeep`` is all ones except on the last
 beat, where its low bits cover the byte count of the last cell (all zero when
-that count is zero). ``m_axis_tdest`` is the egress port. ``m_axis_tuser`` is
+that count is zero). The data of bytes whose ingress ``tkeep`` bit was clear is
+undefined. ``m_axis_tdest`` is the egress port. ``m_axis_tuser`` is
 {timestamp, express, error}: the timestamp is the ingress timestamp bit for bit
 for express frames and zero otherwise, express marks an express frame, and
 error marks a frame in error (section 3). All three hold the same value on

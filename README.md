@@ -98,13 +98,13 @@ on them.
 `make ci`. The commands of the simulator, synthesis, the router and the
 equivalence check are in `tools/`, with their versions in `tools/README.rst`.
 
-`make pnr` lays the design out unit by unit. The whole design is about 584,000
-cells (`make synth`), and even the smallest configuration of the top (2 ports,
-4 sites, 8 services, 2 banks of 64 cells) is far past the 40,000 cells up to
-which a block is laid out whole. Each unit is therefore synthesized at that configuration,
-passed as a parameter of the unit, and laid out under the stock OpenROAD flow
-at the slow and fast corners from one configuration file and one set of
-constraints in `syn/pnr/`.
+`make pnr` lays the design out unit by unit. The size of the whole design is
+given in the "Whole design" row of the Results table, and even the smallest
+configuration of the top (2 ports, 4 sites, 8 services, 2 banks of 64 cells) is
+far past the 40,000 cells up to which a block is laid out whole. Each unit is
+therefore synthesized at that configuration, passed as a parameter of the unit,
+and laid out under the stock OpenROAD flow at the slow and fast corners from
+one configuration file and one set of constraints in `syn/pnr/`.
 
 ## Layout
 
