@@ -208,6 +208,7 @@ mutant-results: $(MUTANT_RESULTS)
 # Lint
 # ============================================================================
 
+# Slang exits with 0 on a warning unless it is given -Werror
 lint: lint-verilator lint-slang lint-cls
 
 lint-verilator:
@@ -215,12 +216,20 @@ lint-verilator:
 	  -F dv/macros/macros.f --top-module bqt_top
 
 lint-slang:
-	slang -F rtl/bqt_top.f -F dv/macros/macros.f --top bqt_top
+	slang -Werror -F rtl/bqt_top.f -F dv/macros/macros.f --top bqt_top
+
+# The classifier takes its configuration as a struct parameter, which -G
+# cannot set, so the reduced configuration is linted through a top of its own.
+CLS_LINT_SMALL := dv/cls/lint/bqt_cls_top_small.sv
 
 lint-cls:
 	verilator --lint-only -Wall rtl/bqt_cls_lint.vlt -F rtl/bqt_cls_top.f \
 	  -F dv/macros/macros.f --top-module bqt_cls_top
-	slang -F rtl/bqt_cls_top.f -F dv/macros/macros.f --top bqt_cls_top
+	slang -Werror -F rtl/bqt_cls_top.f -F dv/macros/macros.f --top bqt_cls_top
+	verilator --lint-only -Wall rtl/bqt_cls_lint.vlt -F rtl/bqt_cls_top.f \
+	  -F dv/macros/macros.f $(CLS_LINT_SMALL) --top-module bqt_cls_top_small
+	slang -Werror -F rtl/bqt_cls_top.f -F dv/macros/macros.f $(CLS_LINT_SMALL) \
+	  --top bqt_cls_top_small
 
 # ============================================================================
 # Tests

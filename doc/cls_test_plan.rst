@@ -192,8 +192,8 @@ its arguments.
    * - ``frames-check-cls``
      - The committed frame library must equal its generator's output
    * - ``lint-cls``, ``elab-cls``
-     - Lint and the structural check of the classifier top, run by ``lint``
-       and ``elab``
+     - Lint of the classifier top in its full and reduced configurations, and
+       the structural check of the full one, run by ``lint`` and ``elab``
    * - ``mutants-cls``
      - Planted one-line faults of the classifier, each run against its named
        test (section 1.11)

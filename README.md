@@ -73,7 +73,7 @@ register that gates `bqt_adm` and `bqt_regs`.
 ## Use
 
 ```
-make lint         # Verilator -Wall and slang on both top levels
+make lint         # Verilator -Wall and slang on both top levels, the classifier in both configurations
 make elab         # synthesis reads both designs: no latch, loop or bad driver
 make test         # unit and top-level tests of both blocks in the simulator
 make formal       # proofs of the allocator, the queue lists, and the classifier's buffer, egress and policer
