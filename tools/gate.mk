@@ -71,5 +71,6 @@ gate-reset: $(GATE_DIR)/bqt_gate_top.v
 	    && grep -q PASSED $(GATE_DIR)/reset.log; then \
 	  echo "gate-reset: pass"; grep "^reset:" $(GATE_DIR)/reset.log; \
 	else \
-	  echo "gate-reset: fail"; grep -E -e "$(SIM_FAIL_LINE)" -e "^reset:" $(GATE_DIR)/reset.log | head -20; exit 1; \
+	  echo "gate-reset: fail"; grep -E "$(SIM_FAIL_LINE)" $(GATE_DIR)/reset.log | head -20; \
+	  grep "^reset:" $(GATE_DIR)/reset.log; exit 1; \
 	fi
