@@ -875,7 +875,7 @@ The global window is at 0x0_0000, as listed in the following table.
    * - 0x0000
      - ID
      - RO
-     - 0x4251_5412
+     - 0x4251_5413
      - Block identifier and revision
    * - 0x0004
      - STATUS
@@ -935,7 +935,7 @@ release.
      - Major revision
    * - 3:0
      - minor
-     - 1
+     - 3
      - Minor revision
 
 8.3 Admission window
