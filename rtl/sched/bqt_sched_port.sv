@@ -45,8 +45,13 @@ module bqt_sched_port
 
   // Readiness limits, urgency horizon, rate window and the least gap between
   // two cell reads of a port
-  localparam int unsigned READY_DESCS = 2;
-  localparam int unsigned READY_CELLS = 3;
+  //
+  // A frame can start 12 cycles after its pick, and the start reaches the
+  // readiness terms 4 cycles later. Three descriptors and five cells keep two
+  // frames of one or two cells in hand while that loop closes, and one frame
+  // of three or four cells.
+  localparam int unsigned READY_DESCS = 3;
+  localparam int unsigned READY_CELLS = 5;
   localparam int unsigned HORIZON = 16;
   localparam int unsigned WINDOW = 256;
   localparam int unsigned READ_GAP = 4;
@@ -443,6 +448,12 @@ module bqt_sched_port
                    issue_valid |->
                    desc_now[PIDX_W'(issue_port)][issue_prio] < DESC_COUNT_W'(READY_DESCS))
   else $error("commit to port %0d priority %0d beyond the readiness limit", issue_port, issue_prio);
+
+  bqt_sched_commit_below_cell_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   issue_valid |->
+                   cell_now[PIDX_W'(issue_port)][issue_prio] < CELL_COUNT_W'(READY_CELLS))
+  else $error("commit to port %0d priority %0d beyond the cell limit", issue_port, issue_prio);
 
   bqt_sched_pick_masks_current :
   assert property (@(posedge clk) disable iff (!rst_n) pick_slot |-> masks_current)
