@@ -17,8 +17,8 @@ module tb;
 
   // Readiness limits, urgency horizon, rate window, cell size and the most
   // frame starts of a port in a window
-  localparam int K = 2;
-  localparam int L = 3;
+  localparam int K = 3;
+  localparam int L = 5;
   localparam int H = 16;
   localparam int W = 256;
   localparam int CELL_BYTES = 64;
@@ -486,8 +486,8 @@ module tb;
   // Slow phases keep most ports out of the urgent group, so that the ready
   // group gets picks of its own.
   function automatic int pick_rate(bit slow);
-    int choices[14] = '{0, 0, 1, 15, 16, 17, 31, 32, 33, 47, 48, 49, 100, 256};
-    return choices[$urandom_range(slow?4 : 13)];
+    int choices[17] = '{0, 0, 1, 15, 16, 17, 31, 32, 33, 47, 48, 49, 63, 64, 65, 100, 256};
+    return choices[$urandom_range(slow?4 : 16)];
   endfunction
 
   function automatic int pick_length();
