@@ -662,10 +662,10 @@ table.
      - 4
      - Descriptor FIFO depth per port and priority
    * - K
-     - 2
+     - 3
      - Waiting descriptors in unpaused priorities below which a port is ready
    * - L
-     - 3
+     - 5
      - Waiting cells in unpaused priorities below which a port is ready
    * - H
      - 16 cycles
@@ -685,9 +685,10 @@ A port is ready when all of the following hold:
 
 The test sees the port's previous decision as done, with its descriptor
 waiting, its charge taken from the port PIR bucket and its queue popped.
-Because a priority that is not paused holds fewer than K descriptors when a
-decision starts and only that decision can add to it, a commit always finds
-room in its FIFO. A commit that finds its FIFO full is a design error.
+A priority that is not paused holds fewer than K descriptors when a decision
+starts, and only that decision can add to it. Because K is not above D, a
+commit always finds room in its FIFO. A commit that finds its FIFO full is a
+design error.
 
 The rate r of a port is the number of ``credit_return`` pulses it received in
 the latest complete window of W cycles, and its frame rate f is the number of
@@ -735,15 +736,63 @@ decisions start at least four slots (8 cycles) apart, so one port can take
 45 M decisions/s, against 37.2 M frames/s for a 25 Gb/s port of 64-byte
 frames. Four ports at 25 Gb/s with 64-byte frames fill 83% of the slots.
 
+The frame of a decision can start from 12 cycles after its port is picked,
+and the readiness test counts a frame start from 4 cycles after the grant of
+its first cell read. A frame decided as soon as a start has left its port
+ready therefore starts at least 16 cycles after that start, and the frames
+still waiting must cover that time on the line. A port of n-cell frames is
+ready with at most min(K - 1, ceil(L / n) - 1) frames waiting. The following
+table gives these frames for a 25 Gb/s port, and their line time together with
+the frame just started, at 20 bytes of preamble and gap a frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame length (bytes)
+     - Cells
+     - Frames waiting
+     - Line time (cycles)
+   * - 64
+     - 1
+     - 2
+     - 29.0
+   * - 65
+     - 2
+     - 2
+     - 29.4
+   * - 128
+     - 2
+     - 2
+     - 51.1
+   * - 129
+     - 3
+     - 1
+     - 34.3
+   * - 256
+     - 4
+     - 1
+     - 63.6
+   * - 257
+     - 5
+     - 0
+     - 31.9
+   * - 9,216
+     - 144
+     - 0
+     - 1,064
+
+At any length the loop has at least 13 cycles to spare. They cover the slots
+that the port loses to other ports and the wait of its first cell read behind
+the reads of other ports.
+
 An urgent port is passed over only by urgent ports that it does not outrank,
 which start at least about four fifths as many frames as it does. A ready
 port that is not urgent is passed over by every urgent port as well. A
-25 Gb/s port of 65-byte frames has a rate r of about 52, so it is urgent
-whenever it is ready. It needs a decision every 9.79 cycles, so it can lose
-less than one slot a decision. It starts 26 or 27 frames a window, and a
-10 Gb/s port of 65-byte frames 10 or 11. With two 25 Gb/s, four 10 Gb/s and
-ten 1 Gb/s ports, a 25 Gb/s port therefore loses a slot only to the other
-25 Gb/s port, and only until their picks fall in different slots.
+25 Gb/s port of 64 or 65-byte frames has a rate r of about 26 or 52, so it is
+urgent while at most one frame waits. It starts 26 or 27 frames a window, and
+a 10 Gb/s port of such frames 10 or 11. With two 25 Gb/s, four 10 Gb/s and
+ten 1 Gb/s ports, an urgent 25 Gb/s port therefore loses a slot only to the
+other 25 Gb/s port, and only until their picks fall in different slots.
 
 A site whose service vector has gone stale (for example after a topology
 change) can cost a decision, which is counted in VMISS. In a steady

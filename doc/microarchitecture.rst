@@ -321,6 +321,16 @@ site is left out of its port's registered work vector in *t* + 7 and offered
 to the pick apart, with the conformance of that site and service after their
 charge. The readiness test therefore sees the previous decision as done.
 
+The queue manager returns the descriptor four cycles after the pop, in
+*t* + 9, and the port's descriptor FIFO shows it in *t* + 10. The dequeue
+engine registers its offers, so the first cell read can be granted in
+*t* + 11 and the start reaches ``desc_pop`` in *t* + 13. The port stage
+registers the return and then the readiness terms, and a pick in *t* + 15 is
+the first to see the start. A port that has just started a frame thus waits
+16 cycles at least before a frame decided in response can start. The frames
+that K and L let it hold must cover that time (section 6.5 of the
+specification).
+
 The commit decides pop and charge on the live pause of its port and priority,
 which is taken through a one-hot select registered in Q. The deficits of the
 site, service and queue are registered in C1 both as read and less the frame
@@ -372,9 +382,9 @@ latest 256-cycle window, and its frame rate the count of its ``desc_pop``
 returns in the same window. The frame rate has 7 bits, because a port can
 start at most one frame every four cycles. A ready port is urgent when 16
 times its waiting cells is below its rate. With the values of the
-specification (K = 2, L = 3) a 25 Gb/s port of 64 or 65-byte frames is urgent
-whenever it is ready, and 1 and 10 Gb/s ports only when their FIFOs are
-empty.
+specification (K = 3, L = 5) a 25 Gb/s port of 64 or 65-byte frames is urgent
+while at most one frame waits, and 1 and 10 Gb/s ports only when their FIFOs
+are empty.
 
 The rank matrix holds one bit for each ordered pair of ports, set when the
 second port's frame rate is more than a quarter above the first's. The
