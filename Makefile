@@ -80,6 +80,7 @@ TOP_prio_map_race_1 := prio_map_race 1
 TOP_credit_read_1 := credit_read 1
 TOP_adm_race_1    := adm_race 1
 TOP_line_rate_exact_1 := line_rate_exact 1
+TOP_line_rate_exact_2 := line_rate_exact 2 +EXACT_MIX=quad +EXACT_WINDOW=200000
 
 # Full-length runs outside CI: name, test, seed and plusargs
 LONG_line_rate    := line_rate 1 +LR_SIZES=64,65,alternate +LR_MIXES=quad
@@ -93,6 +94,10 @@ LONG_line_rate_mix16_large := line_rate 1 +LR_SIZES=1518,9216,mixed +LR_MIXES=mi
 LONG_pause_toggle := pause_toggle 1 +TOGGLE_FIRST=0 +TOGGLE_LAST=95
 LONG_line_rate_mix16_alternate := line_rate 1 +LR_SIZES=alternate +LR_MIXES=mix16
 LONG_line_rate_large_mixed := line_rate 1 +LR_SIZES=mixed +LR_MIXES=quad
+LONG_line_rate_exact_quad_64 := line_rate_exact 3 +EXACT_MIX=quad +EXACT_LENGTH=64 +EXACT_WINDOW=200000 +EXACT_PLACEMENTS=12
+LONG_line_rate_exact_quad_65 := line_rate_exact 4 +EXACT_MIX=quad +EXACT_WINDOW=200000 +EXACT_PLACEMENTS=12
+LONG_line_rate_exact_quad_over_64 := line_rate_exact 5 +EXACT_MIX=quad +EXACT_LENGTH=64 +EXACT_OVER=10 +EXACT_WINDOW=200000 +EXACT_PLACEMENTS=8
+LONG_line_rate_exact_quad_over_65 := line_rate_exact 6 +EXACT_MIX=quad +EXACT_OVER=10 +EXACT_WINDOW=100000 +EXACT_PLACEMENTS=8
 
 # Classifier top-level tests: name, test, seed and plusargs
 CLS_smoke_1       := smoke 1 +APB_RANDOM_STRB

@@ -91,12 +91,21 @@ are named by their Makefile entry.
        offered exactly their line rates in 65-byte frames after a backlog of
        48 frames a port, four placements of the 25 and 10 Gb/s ports, rate,
        MAC idle time while a frame waits and backlog growth per port, credits
-       returned 1 to 4 cycles after each beat leaves). In ``make long``,
-       200,000-cycle windows:
+       returned 1 to 4 cycles after each beat leaves), ``top_line_rate_exact_2``
+       (the same checks on four 25 Gb/s ports with the other 12 disabled,
+       each port's 48 frames sent as one burst, four placements of
+       200,000-cycle windows, among them ports 1, 2, 10 and 15 and four
+       adjacent ports). In ``make long``, 200,000-cycle windows:
        ``line_rate`` and ``line_rate_mix16`` (64, 65 and alternating sizes on
        four and on 16 ports), ``line_rate_large`` and
        ``line_rate_mix16_large`` (1,518, 9,216 and mixed sizes on four and on
-       16 ports)
+       16 ports), ``line_rate_exact_quad_64`` and ``line_rate_exact_quad_65``
+       (the four-port exact case over 12 placements),
+       ``line_rate_exact_quad_over_64`` and ``line_rate_exact_quad_over_65``
+       (each port offered 10% above its line rate, rate and idle checks
+       only, over eight placements). The 65-byte run above line rate has a
+       100,000-cycle window, because over 200,000 cycles its backlogs would
+       outgrow the shared pool and frames would be dropped
      - DWRR turn ends, bank conflicts, shaper conformance changes
    * - 2. Sync that never waits: SOP to SOP within 120 cycles plus the frame
        in progress, timestamp unchanged, order kept

@@ -418,7 +418,7 @@ $(FORMAL_DIR)/%.result:
 # The longest jobs start first, so that the short ones fill the cores at the
 # end. The order follows a timed run of make ci. Jobs not named here follow.
 # The coverage runs keep the order of COV_FIRST, behind their build.
-CI_FIRST    = $(FORMAL_DIR)/bqt_qm@view.result $(FORMAL_DIR)/bqt_qm@view2.result $(LOG)/top_line_rate_1.result \
+CI_FIRST    = $(LOG)/top_line_rate_exact_2.result $(FORMAL_DIR)/bqt_qm@view.result $(FORMAL_DIR)/bqt_qm@view2.result $(LOG)/top_line_rate_1.result \
               $(LOG)/top_reset_domains_1.result $(LOG)/top_line_rate_3.result $(LOG)/top_line_rate_6.result \
               $(LOG)/top_line_rate_5.result $(MUTANT_DIR)/m42/result $(MUTANT_DIR)/m31/result \
               $(MUTANT_DIR)/m28/result $(FORMAL_DIR)/bqt_qm@order.result $(LOG)/top_shaping_1.result \

@@ -1,23 +1,25 @@
 // ============================================================================
 // bqt_test_line_rate_exact.svh
-// 16-port mix offered exactly its line rates
+// Port mixes offered exactly or above their line rates
 // ============================================================================
 
 // ==========================================================================
 // Settings
 // ==========================================================================
 
-localparam int  EXACT_LENGTH      = 65;
-localparam int  EXACT_COST        = (EXACT_LENGTH + WIRE_GAP) * BYTE_UNITS;
 localparam int  EXACT_BACKLOG     = 48;
 localparam int  EXACT_SERVICES    = 4;
 localparam int  EXACT_LIMIT       = 64;
 localparam int  EXACT_RETURN_MOST = 4;
 localparam real EXACT_TOLERANCE   = 0.005;
+localparam int  EXACT_FAST        = 25000;
+localparam int  EXACT_MEDIUM      = 10000;
+localparam int  EXACT_SLOW        = 1000;
 
 // Backlog growth allowed over the window. The frames that all 16 ports offer
 // in one cycle are 32 beats on the one ingress, which can hold a 25 Gb/s
-// port's frame back by about three of its frame times.
+// port's frame back by about three of its frame times. The four-port mix
+// keeps the same limit.
 localparam int  EXACT_GROWTH      = 4;
 
 // A frame counts as held back once it has waited longer than the block needs
@@ -30,6 +32,11 @@ localparam int  EXACT_WAIT_BOUND  = 120 + 2 * 16 + 8 + 2 * 4 + EXACT_RETURN_MOST
 // ==========================================================================
 // State
 // ==========================================================================
+
+// Frame length, port mix and offer above line rate in percent
+int     exact_length = 65;
+string  exact_mix    = "mix16";
+int     exact_over   = 0;
 
 int     exact_mbps[PORTS];
 int     exact_queue[PORTS][EXACT_SERVICES];
@@ -105,7 +112,7 @@ endtask
 
 task automatic exact_offer(input int port);
   int       queue = exact_queue[port][exact_next[port]];
-  bqt_frame f     = make_frame(EXACT_LENGTH);
+  bqt_frame f     = make_frame(exact_length);
   exact_next[port]      = (exact_next[port] + 1) % EXACT_SERVICES;
   exact_queue_of[f.tag] = queue;
   exact_offered[port]++;
@@ -113,15 +120,17 @@ task automatic exact_offer(input int port);
 endtask
 
 // Each port's budget gains its rate every cycle and pays a frame's wire
-// bytes, which is the MAC model's own arithmetic
+// bytes, which is the MAC model's own arithmetic. Both sides are scaled by
+// 100 so that an offer above line rate stays in whole numbers.
 task automatic exact_pace();
+  longint cost = 100 * longint'(exact_length + WIRE_GAP) * longint'(BYTE_UNITS);
   while (exact_pacing) begin
     @(posedge clk);
     for (int p = 0; p < PORTS; p++) begin
       if (exact_mbps[p] == 0) continue;
-      exact_budget[p] += longint'(exact_mbps[p]);
-      if (exact_budget[p] >= longint'(EXACT_COST)) begin
-        exact_budget[p] -= longint'(EXACT_COST);
+      exact_budget[p] += longint'(exact_mbps[p]) * longint'(100 + exact_over);
+      if (exact_budget[p] >= cost) begin
+        exact_budget[p] -= cost;
         exact_offer(p);
       end
     end
@@ -145,14 +154,28 @@ function automatic string exact_list(input int ports[$]);
   return text;
 endfunction
 
+function automatic string exact_name(input int index, input int fast_ports[$], input int medium_ports[$]);
+  string text = $sformatf("placement %0d (25 Gb/s on %s", index, exact_list(fast_ports));
+  if (medium_ports.size() != 0) text = {text, ", 10 Gb/s on ", exact_list(medium_ports)};
+  return {text, ")"};
+endfunction
+
+// Distinct ports at random, in order
+function automatic void exact_draw(output int ports[$], input int count);
+  int all[$];
+  for (int p = 0; p < PORTS; p++) all.push_back(p);
+  all.shuffle();
+  ports = all[0:count-1];
+  ports.sort();
+endfunction
+
 // ==========================================================================
 // One placement
 // ==========================================================================
 
 task automatic exact_placement(input int index, input int fast_ports[$], input int medium_ports[$],
                                input int window, input int warmup);
-  string  name = $sformatf("placement %0d (25 Gb/s on %s, 10 Gb/s on %s)", index,
-                           exact_list(fast_ports), exact_list(medium_ports));
+  string  name = exact_name(index, fast_ports, medium_ports);
   real    start_bytes[PORTS];
   longint start_frames[PORTS];
   longint start_offered[PORTS];
@@ -161,6 +184,7 @@ task automatic exact_placement(input int index, input int fast_ports[$], input i
   longint offer_end;
   real    total_gbps = 0;
   int     failed = error_count;
+  int     active[$];
 
   // Reset and sweep, then only the ports change from their reset values
   if (index > 0) begin
@@ -174,26 +198,29 @@ task automatic exact_placement(input int index, input int fast_ports[$], input i
 
   // Every port's offer starts in the same cycle, so that all 16 ports offer
   // a frame together every 245 cycles. With phases drawn at random the fault
-  // shows on fewer draws.
+  // shows on fewer draws. In the four-port mix the other ports stay disabled.
   for (int p = 0; p < PORTS; p++) begin
-    exact_mbps[p]     = 1000;
+    exact_mbps[p]     = exact_mix == "quad" ? 0 : EXACT_SLOW;
     exact_next[p]     = 0;
     exact_offered[p]  = 0;
     exact_idle[p]     = 0;
     exact_out_open[p] = 0;
     exact_budget[p]   = 0;
   end
-  foreach (fast_ports[i]) exact_mbps[fast_ports[i]] = 25000;
-  foreach (medium_ports[i]) exact_mbps[medium_ports[i]] = 10000;
+  foreach (fast_ports[i]) exact_mbps[fast_ports[i]] = EXACT_FAST;
+  foreach (medium_ports[i]) exact_mbps[medium_ports[i]] = EXACT_MEDIUM;
+  for (int p = 0; p < PORTS; p++) if (exact_mbps[p] != 0) active.push_back(p);
   for (int p = 0; p < PORTS; p++) begin
+    exact_wire_base[p] = wire_frames[p];
+    if (exact_mbps[p] == 0) continue;
     credit_delay_most[p] = EXACT_RETURN_MOST;
     enable_port(p, exact_mbps[p], EXACT_LIMIT);
-    exact_wire_base[p] = wire_frames[p];
   end
 
   // Four services of the port's own 64, one DWRR queue each
   for (int p = 0; p < PORTS; p++) begin
     int services[$];
+    if (exact_mbps[p] == 0) continue;
     for (int v = 64 * p; v < 64 * p + 64; v++) services.push_back(v);
     services.shuffle();
     for (int i = 0; i < EXACT_SERVICES; i++) begin
@@ -202,9 +229,18 @@ task automatic exact_placement(input int index, input int fast_ports[$], input i
     end
   end
 
-  // Backlog, then the paced offer from the moment it has gone in
-  for (int n = 0; n < EXACT_BACKLOG; n++) begin
-    for (int p = 0; p < PORTS; p++) exact_offer(p);
+  // Backlog, then the paced offer from the moment it has gone in. In the
+  // four-port mix each port's frames go in as one burst, port after port.
+  // Interleaved over the ports, the backlog leaves four ports in phases at
+  // which they carry their line rates.
+  if (exact_mix == "quad") begin
+    foreach (active[i]) begin
+      for (int n = 0; n < EXACT_BACKLOG; n++) exact_offer(active[i]);
+    end
+  end else begin
+    for (int n = 0; n < EXACT_BACKLOG; n++) begin
+      foreach (active[i]) exact_offer(active[i]);
+    end
   end
   while (upstream_frames() != 0) @(posedge clk);
   offer_end    = cycle;
@@ -228,13 +264,14 @@ task automatic exact_placement(input int index, input int fast_ports[$], input i
   $display("[%0d] line_rate_exact %s: backlog offered by %0d, window %0d to %0d", cycle, name,
            offer_end, cycle - window, cycle);
 
-  for (int p = 0; p < PORTS; p++) begin
+  foreach (active[i]) begin
+    int     p        = active[i];
     real    line     = real'(window) * bytes_per_cycle(exact_mbps[p]);
     real    bytes    = exact_line_bytes(p) - start_bytes[p];
     real    error    = 100.0 * (bytes / line - 1.0);
     longint frames   = wire_frames[p] - start_frames[p];
     longint offered  = exact_offered[p] - start_offered[p];
-    real    expected = line / real'(EXACT_LENGTH + WIRE_GAP);
+    real    expected = line * real'(100 + exact_over) / 100.0 / real'(exact_length + WIRE_GAP);
     end_backlog[p] = exact_backlog(p);
     total_gbps    += gbps_of(bytes, window);
     $display("[%0d] line_rate_exact %s: port %2d at %2d Gb/s, %5d frames, %7.3f Gb/s (%.2f%%), %4d idle cycles with frames waiting, backlog %3d to %3d frames, %5d offered",
@@ -254,7 +291,8 @@ task automatic exact_placement(input int index, input int fast_ports[$], input i
       tb_error($sformatf("line_rate_exact %s: port %0d idle for %0d cycles with a frame held over %0d cycles",
                          name, p, exact_idle[p], EXACT_WAIT_BOUND));
     end
-    if (end_backlog[p] > start_backlog[p] + EXACT_GROWTH) begin
+    // An offer above line rate grows every backlog
+    if (exact_over == 0 && end_backlog[p] > start_backlog[p] + EXACT_GROWTH) begin
       tb_error($sformatf("line_rate_exact %s: port %0d backlog grew from %0d to %0d frames", name, p,
                          start_backlog[p], end_backlog[p]));
     end
@@ -278,6 +316,59 @@ endtask
 // Test
 // ==========================================================================
 
+// Four ports of 25 Gb/s: ports 1, 2, 10 and 15 (6, 9, 14 and 15 when offered
+// above line rate), then four adjacent ports, then any four. Placements 4 to
+// 6 are 0, 1, 6, 7, then 6, 8, 10, 15, then 0, 6, 8, 10.
+function automatic void exact_quad_ports(input int index, output int fast_ports[$]);
+  int listed[4][4] = '{'{1, 2, 10, 15}, '{0, 1, 6, 7}, '{6, 8, 10, 15}, '{0, 6, 8, 10}};
+  int first;
+  if (exact_over != 0) listed[0] = '{6, 9, 14, 15};
+  fast_ports = {};
+  if (index == 0 || (index >= 4 && index <= 6)) begin
+    for (int i = 0; i < 4; i++) fast_ports.push_back(listed[index == 0 ? 0 : index - 3][i]);
+  end else if (index == 1) begin
+    first = $urandom_range(PORTS - 4);
+    for (int i = 0; i < 4; i++) fast_ports.push_back(first + i);
+  end else begin
+    exact_draw(fast_ports, 4);
+  end
+endfunction
+
+// Two 25 Gb/s and four 10 Gb/s ports: ports 8 and 9 first, then an adjacent
+// pair, a pair at least seven ports apart, and any pairs
+function automatic void exact_mix16_ports(input int index, output int fast_ports[$],
+                                          output int medium_ports[$]);
+  int rest[$];
+  int first;
+  fast_ports   = {};
+  medium_ports = {};
+  case (index)
+    0: begin
+      fast_ports   = '{8, 9};
+      medium_ports = '{1, 2, 5, 7};
+    end
+    1: begin
+      first = $urandom_range(PORTS - 2);
+      fast_ports = '{first, first + 1};
+    end
+    2: begin
+      first = $urandom_range(PORTS - 8);
+      fast_ports = '{first, $urandom_range(first + 7, PORTS - 1)};
+    end
+    default: begin
+      first = $urandom_range(PORTS - 1);
+      fast_ports = '{first, (first + $urandom_range(1, PORTS - 1)) % PORTS};
+    end
+  endcase
+  if (index > 0) begin
+    for (int p = 0; p < PORTS; p++) if (!(p inside {fast_ports})) rest.push_back(p);
+    rest.shuffle();
+    for (int i = 0; i < 4; i++) medium_ports.push_back(rest[i]);
+    medium_ports.sort();
+  end
+  fast_ports.sort();
+endfunction
+
 task automatic test_line_rate_exact();
   int window     = 24_000;
   int warmup     = 4_000;
@@ -286,8 +377,19 @@ task automatic test_line_rate_exact();
   void'($value$plusargs("EXACT_WINDOW=%d", window));
   void'($value$plusargs("EXACT_WARMUP=%d", warmup));
   void'($value$plusargs("EXACT_PLACEMENTS=%d", placements));
-  $display("line_rate_exact: %0d placements, window %0d cycles after %0d of warm-up", placements, window,
-           warmup);
+  void'($value$plusargs("EXACT_LENGTH=%d", exact_length));
+  void'($value$plusargs("EXACT_MIX=%s", exact_mix));
+  void'($value$plusargs("EXACT_OVER=%d", exact_over));
+  if (!(exact_mix inside {"mix16", "quad"})) begin
+    tb_error($sformatf("line_rate_exact: unknown port mix %s", exact_mix));
+    return;
+  end
+  if (exact_over < 0) begin
+    tb_error($sformatf("line_rate_exact: offer of %0d%% above line rate", exact_over));
+    return;
+  end
+  $display("line_rate_exact: %s, %0d-byte frames offered %0d%% above line rate, %0d placements, window %0d cycles after %0d of warm-up",
+           exact_mix, exact_length, exact_over, placements, window, warmup);
 
   topology_defaults();
   track_on = 1;
@@ -298,36 +400,8 @@ task automatic test_line_rate_exact();
   for (int n = 0; n < placements; n++) begin
     int fast_ports[$];
     int medium_ports[$];
-    int rest[$];
-    int first;
-
-    // Ports 8 and 9 first, then an adjacent pair, a pair at least seven
-    // ports apart, and any pairs
-    case (n)
-      0: begin
-        fast_ports   = '{8, 9};
-        medium_ports = '{1, 2, 5, 7};
-      end
-      1: begin
-        first = $urandom_range(PORTS - 2);
-        fast_ports = '{first, first + 1};
-      end
-      2: begin
-        first = $urandom_range(PORTS - 8);
-        fast_ports = '{first, $urandom_range(first + 7, PORTS - 1)};
-      end
-      default: begin
-        first = $urandom_range(PORTS - 1);
-        fast_ports = '{first, (first + $urandom_range(1, PORTS - 1)) % PORTS};
-      end
-    endcase
-    if (n > 0) begin
-      for (int p = 0; p < PORTS; p++) if (!(p inside {fast_ports})) rest.push_back(p);
-      rest.shuffle();
-      for (int i = 0; i < 4; i++) medium_ports.push_back(rest[i]);
-      medium_ports.sort();
-    end
-    fast_ports.sort();
+    if (exact_mix == "quad") exact_quad_ports(n, fast_ports);
+    else exact_mix16_ports(n, fast_ports, medium_ports);
     exact_placement(n, fast_ports, medium_ports, window, warmup);
   end
 
