@@ -317,15 +317,17 @@ endtask
 // ==========================================================================
 
 // Four ports of 25 Gb/s: ports 1, 2, 10 and 15 (6, 9, 14 and 15 when offered
-// above line rate), then four adjacent ports, then any four. Placements 4 to
-// 6 are 0, 1, 6, 7, then 6, 8, 10, 15, then 0, 6, 8, 10.
+// above line rate), then four adjacent ports, then 0, 2, 4 and 6, then any
+// four. Placements 4 to 6 are 0, 1, 6, 7, then 6, 8, 10, 15, then 0, 6, 8, 10.
 function automatic void exact_quad_ports(input int index, output int fast_ports[$]);
-  int listed[4][4] = '{'{1, 2, 10, 15}, '{0, 1, 6, 7}, '{6, 8, 10, 15}, '{0, 6, 8, 10}};
+  int listed[7][4] = '{
+      '{1, 2, 10, 15}, '{0, 0, 0, 0}, '{0, 2, 4, 6}, '{0, 0, 0, 0},
+      '{0, 1, 6, 7}, '{6, 8, 10, 15}, '{0, 6, 8, 10}};
   int first;
   if (exact_over != 0) listed[0] = '{6, 9, 14, 15};
   fast_ports = {};
-  if (index == 0 || (index >= 4 && index <= 6)) begin
-    for (int i = 0; i < 4; i++) fast_ports.push_back(listed[index == 0 ? 0 : index - 3][i]);
+  if (index inside {0, 2, 4, 5, 6}) begin
+    for (int i = 0; i < 4; i++) fast_ports.push_back(listed[index][i]);
   end else if (index == 1) begin
     first = $urandom_range(PORTS - 4);
     for (int i = 0; i < 4; i++) fast_ports.push_back(first + i);
