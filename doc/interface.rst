@@ -781,9 +781,12 @@ the frame just started, at 20 bytes of preamble and gap a frame.
      - 0
      - 1,064
 
-At any length the loop has at least 13 cycles to spare. They cover the slots
-that the port loses to other ports and the wait of its first cell read behind
-the reads of other ports.
+At any one length the loop has at least 13 cycles to spare. Frames of
+different lengths can leave less: a 65-byte and a 129-byte frame waiting
+together hold five cells, so the port is ready again only once the 65-byte
+frame starts, with the 129-byte frame left to cover 27.0 cycles and 11 to
+spare. The spare cycles cover the slots that the port loses to other ports and
+the wait of its first cell read behind the reads of other ports.
 
 An urgent port is passed over only by urgent ports that it does not outrank,
 which start at least about four fifths as many frames as it does. A ready
@@ -838,7 +841,12 @@ between the two frames of v, and every other site of p takes at most T turns
 in that time.
 
 The bound holds while no site or service of the port has a CIR rate, no PIR
-bucket among them is negative, and the priority of the service is not paused.
+bucket among them is negative, the priority of the service is not paused, and
+no pause of another priority of the port is released in the interval. Before
+the first frame of v, the frames already waiting in the port's descriptor
+FIFOs of its unpaused priorities when v became backlogged are added to B, at
+most K frames (section 6.3).
+
 Each turn that a child is owed (section 6.3) when the interval starts can add
 one turn of that child to the sums. After reset, and after a quantum write
 until the node's next turn ends or the node becomes empty, the deficit the
