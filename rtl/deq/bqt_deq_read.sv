@@ -346,10 +346,15 @@ module bqt_deq_read
 
   logic [PORTS-1:0] eligible;
   logic [PORTS-1:0] hungry;
+  logic [PORTS-1:0] served;
+  logic [PORTS-1:0] hungry_last;
+  logic             prefer_last;
   logic [PORTS-1:0] group;
   logic [PORTS-1:0] group_best;
   logic [PORTS-1:0] candidates;
   logic [PORTS-1:0] round_robin_mask;
+  logic [PORTS-1:0] round_robin_other;
+  logic [PORTS-1:0] round_robin_last;
   logic [PORTS-1:0] round_robin_mask_next;
   logic             last_blocked;
 
@@ -359,8 +364,22 @@ module bqt_deq_read
   assign last_blocked = s1.valid && s1.last;
   assign eligible     = offer_valid & {PORTS{space_ok}} & ~(offer_last &{PORTS{last_blocked}});
   assign hungry       = eligible & credit_hungry;
-  assign group        = (|hungry) ? hungry : eligible;
+  assign served       = (|hungry) ? hungry : eligible;
   assign grant_valid  = |eligible;
+
+  // Last cells first among the hungry ports
+  //
+  // A last cell can be read only in a cycle that does not follow another
+  // last-cell read, so last cells take every such cycle they can and the
+  // other reads fill the cycles after them. With round robin alone, four
+  // 25 Gb/s ports of two-cell frames could settle at one frame in 10 cycles
+  // a port. The other group keeps plain round robin, because this order
+  // there moved the frame starts of a shaped service and cost it peak-rate
+  // windows. The OR of the hungry last cells is formed beside the group
+  // select, which keeps it off the grant path.
+  assign hungry_last  = hungry & offer_last;
+  assign prefer_last  = |hungry_last;
+  assign group        = prefer_last ? hungry_last : served;
 
   // The rank is acyclic, so a group that is not empty keeps a best port. It
   // applies to the hungry ports only, because ranking the others moved the
@@ -371,6 +390,10 @@ module bqt_deq_read
     end
   end
 
+  // Last-cell reads and the other reads keep round robin pointers of their
+  // own. With one pointer, the grants of last cells could keep moving it past
+  // a port that waits with another cell.
+  assign round_robin_mask = prefer_last ? round_robin_last : round_robin_other;
   assign candidates = (|(group_best & round_robin_mask)) ? (group_best & round_robin_mask) :
       group_best;
 
@@ -389,9 +412,14 @@ module bqt_deq_read
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      round_robin_mask <= '0;
+      round_robin_other <= '0;
+      round_robin_last  <= '0;
     end else if (grant_valid) begin
-      round_robin_mask <= round_robin_mask_next;
+      if (prefer_last) begin
+        round_robin_last <= round_robin_mask_next;
+      end else begin
+        round_robin_other <= round_robin_mask_next;
+      end
     end
   end
 
@@ -660,6 +688,50 @@ module bqt_deq_read
   assert property (@(posedge clk) disable iff (!rst_n) over_limit == '0)
   else $error("more cell reads of a port in a window than the read spacing allows");
 
+  // Last cells first
+  logic last_turn;
+
+  assign last_turn = (hungry & offer_last) != '0;
+
+  bqt_deq_grant_in_group :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~served) == '0)
+  else $error("port %0d granted outside the group served", pick.port);
+
+  bqt_deq_last_first :
+  assert property (@(posedge clk) disable iff (!rst_n) last_turn |-> grant_valid && pick.last)
+  else $error("port %0d granted another cell while a hungry port offered a last cell", pick.port);
+
+  // Grants that passed over a best port of the group, counted apart for the
+  // two round robin pointers
+  logic [1:0][PORTS-1:0][PORT_INDEX_W:0] passed_over;
+  logic [1:0][PORTS-1:0]                 passed_too_often;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_over <= '0;
+    end else if (grant_valid) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (group_best[p] && !grant[p]) begin
+          passed_over[last_turn][p] <= passed_over[last_turn][p] + 1'b1;
+        end else begin
+          passed_over[last_turn][p] <= '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        passed_too_often[k][p] = passed_over[k][p] >= (PORT_INDEX_W + 1)'(PORTS);
+      end
+    end
+  end
+
+  bqt_deq_round_robin_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) passed_too_often == '0)
+  else $error("a port passed over by %0d grants of one round robin", PORTS);
+
   // Coverage of the frame start, with the readiness that built the offer
   logic [PORTS-1:0] past_sched_ready;
   logic [PORTS-1:0] past_express_ready;
@@ -680,6 +752,10 @@ module bqt_deq_read
   bqt_deq_cov_scheduled_beside_capped_express :
   cover property (@(posedge clk) disable iff (!rst_n)
       grant_valid && pick.start && !pick.express && past_express_ready[pick.port]);
+
+  bqt_deq_cov_last_before_other :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && pick.last && (hungry & ~offer_last) != '0);
 
   bqt_deq_cov_last_held_back :
   cover property (@(posedge clk) disable iff (!rst_n)
