@@ -558,8 +558,12 @@ When several ports can be read in one cycle, the ports whose credit count is
 above half their limit form the first group. The other ports are read only
 when the first group is empty. A port whose last cell is held back by the rule
 above is in neither group in that cycle, and the read goes to another port.
-In the first group, the read goes to the next port in round robin that no
-other port of the group outranks. The second group is served in round robin.
+In the first group, the candidates are the ports that offer the last cell of
+a frame, or every port of the group when none does, and the read goes to the
+next candidate in round robin that no other candidate outranks. The second
+group is served in round robin. The reads of last-cell candidates of the
+first group follow a round robin order of their own, and all other reads
+share another.
 
 The read rate g of a port is the number of its cell reads granted in the
 latest complete window of W cycles (section 6.3), with windows counted from

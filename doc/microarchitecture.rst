@@ -472,10 +472,34 @@ the second port's rate is more than a quarter above the first's. The compares
 thus run from flops to flops, and the grant reads only flops of the matrix.
 When the hungry group is served, the grant keeps its ports that no other
 port of the group outranks, which costs an AND of the group with the port's row of the matrix
-and a 16-input OR, and takes the next of them in round robin from the
-existing pointer. The other group is served in plain round robin. The rank
-is acyclic, so it never empties a group, and the grant-valid flag still comes
-straight from the eligible ports.
+and a 16-input OR, and takes the next of them in round robin. The other
+group is served in plain round robin. The rank is acyclic, so it never
+empties a group, and the grant-valid flag still comes straight from the
+eligible ports.
+
+When the hungry group is served, its offers of last cells are granted ahead
+of its other offers. A last-cell read can take only a cycle that does not
+follow another one, while a first or middle cell can take any cycle, so the
+other reads are left for the cycles after a last-cell grant. In plain round
+robin the reads of four 25 Gb/s ports of 65-byte frames can settle into 8
+grants in 10 cycles, which is one frame in 10 cycles a port against the 9.8
+that the line needs. The port pick holds such a pattern, because its decision
+loop waits on the frame start (section 6.5 of the specification). The four
+ports can be read 8 times in 9 cycles, with last cells in cycles 0, 2, 4 and
+6 and first cells in cycles 5, 7, 8 and 1. The other group keeps plain round
+robin, because the same order there moves the frame starts of shaped services
+on ports that hold enough credits, which can cost them peak-rate windows.
+
+The hungry last-cell offers and their OR are formed beside the group select,
+so the order adds one 2:1 multiplexer ahead of the rank on the grant path.
+Grants to last-cell offers of the hungry group move a round robin pointer of
+their own, and all other grants move a second one. While a hungry port offers
+a cell that no port of the group outranks, it is passed over by at most 15
+grants that move the same pointer. Of any two consecutive cycles, at least
+one grants no last cell and at least one can grant a last cell, so the port
+is granted within about 32 cycles whatever kind of cell it offers.
+``bqt_deq_last_first`` checks the order and ``bqt_deq_round_robin_bound`` the
+15 grants.
 
 4. Memories
 ===========
