@@ -11,7 +11,8 @@ second reading of the plan against the requirements added the cases of
 section 1.2, and a reading of the RTL against the specification added those
 of section 1.3. The change of the scheduler's port readiness was reviewed in
 the same way by a reviewer who had no part in it, which added the cases of
-section 1.4. Each finding below names its fix and the test or run that covers
+section 1.4, and so was the later raise of its readiness limits K and L, which
+added those of section 1.5. Each finding below names its fix and the test or run that covers
 it. Test names are those of the Makefile's test lists, and a run of
 ``make long`` is named with that target.
 
@@ -300,3 +301,71 @@ of that change are listed in the following table.
        cycles at its measured credit rate.
      - ``top_line_rate_2`` and ``top_line_rate_5`` (16 ports of 1, 10 and 25
        Gb/s at 65 bytes and alternating sizes, every port within 0.5%)
+
+1.5 Review of the raised readiness limits
+-----------------------------------------
+
+Four 25 Gb/s ports of 65-byte frames ran 2% below their rate, because K = 2
+and L = 3 let each port hold only one decided two-cell frame. K and L were
+raised to 3 and 5 with D = 4 unchanged. The reviewer checked the loop of
+section 6.5 of the specification against a cycle model of the stated rules,
+the FIFO room at commit under pause, PRIO_MAP moves and port disable, and the
+figures that move with the frames a port holds. The cases found are listed in
+the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 28
+     - With the stated 16-cycle loop, K = 2 and L = 3 already leave a
+       65-byte port of 25 Gb/s 3.6 cycles to spare, yet the ports were seen
+       at one frame per 10 cycles. A cycle model reproduces that lock only
+       with a 20-cycle loop, so about four cycles a loop went unstated.
+     - Medium
+     - The four cycles were lost in the dequeue engine's read grant, which
+       gave first cells cycles in which a last cell could be read, so the
+       rule against two last-cell reads in a row then cost a cycle and the
+       frame start came late. Among hungry ports the grant now reads last
+       cells first (section 5.3 of the specification). The loop of section
+       6.5 is unchanged.
+     - ``top_line_rate_exact_2`` (four placements, among them 1, 2, 10, 15
+       and 0, 2, 4, 6) and the ``line_rate_exact_quad_64``,
+       ``line_rate_exact_quad_65`` and ``line_rate_exact_quad_over_*`` runs
+       of ``make long``
+   * - 29
+     - The 13 spare cycles of section 6.5 hold for frames of one length. A
+       65-byte and a 129-byte frame waiting together hold five cells, and
+       once the 65-byte frame starts the 129-byte frame alone covers the
+       loop, with 27.0 cycles of line time and 11 to spare.
+     - Low
+     - Section 6.5 states the mixed case and its 11 spare cycles. The
+       reviewer's model held every port at its rate with alternating 65 and
+       129-byte frames up to a 24-cycle loop.
+     - None in the testbench. ``top_line_rate_3`` alternates 64 and 65
+       bytes only
+   * - 30
+     - The service bound of section 6.6 left out frames already decided.
+       With one site of services u and v, every quantum and M at 64 bytes,
+       B is 127 bytes. Three frames of u wait in the port's FIFO with no
+       credit when v becomes backlogged, and all 192 bytes start before the
+       first frame of v. A pause of another priority released between two
+       frames of v lets that priority's waiting frames go between them.
+     - Medium
+     - Section 6.6 adds the frames waiting in the unpaused priorities when
+       v becomes backlogged, at most K, and holds the bound only while no
+       pause of another priority of the port is released in the interval.
+     - None. ``top_line_rate_4`` measures gaps between frames of a service,
+       not the first frame
+   * - 31
+     - A 0.5% rate check at 1 Gb/s cannot be resolved by counting whole
+       frames, which at 1,518 bytes number 45 in 200,000 cycles.
+     - Low
+     - None needed. The testbench counts the bytes on the line beat by beat.
+     - Every line-rate test
+
