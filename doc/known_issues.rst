@@ -15,7 +15,7 @@ known failure still runs in ``make test``, which counts it apart.
 
    * - Issue
      - Reason and status
-   * - Shaped node misses one 100 us window across its rate rewrite
+   * - Shaped nodes miss three 100 us windows across their rate rewrites
      - ``top_shaping_1`` fails (known failure). Site 0, whose PIR is
        rewritten from 1.0 to 0.4 Gb/s under traffic with a burst of one
        1,538-byte frame, sent 10,766 bytes in one window, 1,567 bytes above
@@ -23,12 +23,17 @@ known failure still runs in ``make test``, which counts it apart.
        point, against 1,538 allowed by the requirement and 1,560 by section
        7.3 at the higher rate. Between frames the site's lag behind its rate
        varies by about 600 bytes, so it waits with tokens in hand while other
-       frames of its port go first, which section 7.3 allows. Every other
-       window of the six shaped nodes meets the requirement (worst 1,446
-       bytes away from a rewrite), and every DWRR share is within 2% of the
-       fluid computation (queues 1.00%, services 1.59%, sites 0.67%). Two
-       attempts were made at this figure, the owed DWRR turns of section 6.3
-       and the change window of the test.
+       frames of its port go first, which section 7.3 allows. Service 64,
+       whose PIR is rewritten from 0.5 to 1.5 Gb/s, sent 1,676 and 1,673
+       bytes less than allowed for in two windows across its rewrite. These
+       two misses came with the raised readiness limits of section 6.3, and
+       their cause was not traced. Before that change its worst window across
+       the rewrite was 1,536 bytes short.
+       Every other window of the six shaped nodes meets the requirement
+       (worst 1,440 bytes away from a rewrite), and every DWRR share is within
+       2% of the fluid computation (queues 1.00%, services 1.59%). Two
+       attempts were made at the site 0 figure, the owed DWRR turns of section
+       6.3 and the change window of the test.
    * - Shaper's synthesis margin is thin
      - ``make synth`` of the release 1.2 RTL meets the clock in every unit at
        the slow corner with ideal wires, the shaper with +54 ps, on the path
@@ -60,8 +65,9 @@ known failure still runs in ``make test``, which counts it apart.
        service at 2.923 Gb/s, 34 windows missed), so that group keeps plain
        round robin. The cause was not traced.
    * - Exact line-rate test limits
-     - ``top_line_rate_exact_1`` fails a port whose MAC is idle for more than
-       120 cycles of its 24,000-cycle window while one of its frames has
+     - ``top_line_rate_exact_1`` and ``top_line_rate_exact_2`` fail a port
+       whose MAC is idle for more than 0.5% of the window while one of its
+       frames has
        waited more than 172 cycles, and a port whose backlog grows by more
        than four frames. Both limits are the testbench's, not the
        specification's, which gives no latency for scheduled frames. Every
@@ -71,6 +77,10 @@ known failure still runs in ``make test``, which counts it apart.
        the test failed every placement, with 25 Gb/s ports 0.31% to 2.34%
        short. On the release 1.2 RTL every port of the four placements is
        within 0.10%, with no idle cycle while a frame waits.
+       ``top_line_rate_exact_2`` fails on the release 1.2 RTL only when each
+       port's backlog arrives as one burst, port after port. With the backlog
+       interleaved over the four ports, that RTL carried every port at its
+       rate, so the test sends the bursts port after port.
    * - Port charge reaches the readiness test with no spare cycle
      - The shaper registers each scheduled charge, as the length plus the
        charged port's OVERHEAD, before its port bucket adders, so the port's
@@ -130,12 +140,30 @@ known failure still runs in ``make test``, which counts it apart.
        port's head frame may have been read, which is wider than the decision
        window of section 4.1. Every other express decision of
        ``top_admission_1`` and ``top_express_full_1`` is exact.
+   * - Shaped siblings depend on the seed
+     - ``top_shaped_siblings_1`` fails (known failure). Its two unshaped
+       sibling services of the 10 Gb/s port carry 3.417 and 3.558 Gb/s
+       against a fluid share of 3.500 each (-2.38%, limit 2%). At quanta of
+       9,216 bytes a 72,000-cycle window holds about nine turns of each, so
+       where the window cuts a turn moves a share by several percent. The
+       test passed at seed 1 on the release 1.2 RTL, but across seeds 1 to 30
+       it failed 9 times on that RTL and 13 times on this one, on sibling
+       shares (up to 2.9% off) and on 100 us windows of the 3 Gb/s service
+       (up to 2,365 bytes short against 1,538 allowed). The windows of
+       shaped services at full quanta therefore miss the shaping requirement
+       on some seeds, on both releases. The raised readiness limits of
+       section 6.3 moved the phases, and the dequeue read grant's last-cell
+       order, applied to the hungry ports only, leaves every seed as it was.
+       No cause beyond the window's cut of the turns was traced.
    * - Service bound checked at small frames only
      - The service bound of section 6.6 is checked at 64 and 65 bytes only,
        because at 1,518 bytes and above the buffer cannot hold a frame for
        every service at once. ``top_pause_1`` gives each queue one frame
        length, and DWRR with mixed lengths is checked by ``top_shaping_1``.
        The pause test leaves out services whose turn spans a pause change.
+       No test measures the interval before a service's first frame, which
+       includes the frames already waiting (at most K), or an interval across
+       the release of another priority's pause.
    * - Packed register files assume old data on masked bits
      - RAM wrappers pack narrow one-read one-write arrays several entries to a
        register-file word. A read of a word while another entry of it is
@@ -195,6 +223,10 @@ known failure still runs in ``make test``, which counts it apart.
        priority of each port that stays paused through the phase, so frame
        rates and the rank change at window ends while ports are picked, but
        no frame start moves a count that the readiness test reads.
+   * - Slang reports no narrowing by default
+     - ``make lint`` runs slang with every warning an error, but slang's
+       default warnings leave out narrowing conversions, which Verilator's
+       -Wall reports in the same target.
    * - CI time over its aim
      - ``.ci/run`` on a clean clone of the release 1.2 RTL, with the
        classifier's coverage, proofs and reduced-configuration tests, took
@@ -228,10 +260,14 @@ known failure still runs in ``make test``, which counts it apart.
        clock-crossing rule is checked only between the synthesized and
        routed netlists.
    * - Full-size netlist simulation
-     - The full-size synthesized netlist of the release 1.2 RTL passes
+     - The full-size synthesized netlist of the release 1.3 RTL passes
        ``top_smoke_1`` in place of the RTL from unknown state (``make
-       gate``), and leaves reset with every control output known (``make
-       gate-reset``). The other tests were not run on it. The model does not
+       gate``), and holds every output but ``m_axis_tdata`` at its reset value
+       while its reset is asserted and known after it (``make gate-reset``).
+       The other tests were not run on it. The reset check starts at the first
+       clock edge, so a reset that took effect only on an edge would pass it.
+       It drives no APB access or ingress beat while a reset is asserted, and
+       checks ``s_axis_tready`` high after the sweep but not low during it. The model does not
        check the ingress port of the netlist's decision reports, because
        synthesis removes that field, which no unit reads. The cell models run
        without timing.
