@@ -532,10 +532,12 @@ cycles. The points are listed in the following table.
        released, and released within eight cycles of its rise
    * - Express against scheduled at frame start
      - ``bqt_deq_cov_express_over_scheduled``, ``_express_alone``,
-       ``_scheduled_beside_capped_express``, ``_last_held_back``
+       ``_scheduled_beside_capped_express``, ``_last_held_back``,
+       ``_last_before_other``
      - An express frame starting while a scheduled frame was ready, or with
        none ready, a scheduled frame starting while an express frame waited
-       for its cap, and a last-cell read held back one cycle
+       for its cap, a last-cell read held back one cycle, and a last-cell
+       read of a hungry port granted ahead of another cell
    * - DWRR turn ends
      - ``bqt_sched_cov_<level>_turn_<cause>`` for the queue, service and site
        levels and the causes ``skipped``, ``spent`` and ``emptied``
