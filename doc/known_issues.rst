@@ -34,21 +34,23 @@ known failure still runs in ``make test``, which counts it apart.
        2% of the fluid computation (queues 1.00%, services 1.59%). Two
        attempts were made at the site 0 figure, the owed DWRR turns of section
        6.3 and the change window of the test.
-   * - Shaper's synthesis margin is thin
-     - ``make synth`` of the release 1.2 RTL meets the clock in every unit at
-       the slow corner with ideal wires, the shaper with +54 ps, on the path
-       from the port bucket refresh's select register through the 16-port
-       select of the settings and levels and the refresh adders into
-       ``b_room``. The layout estimate of the same run meets the clock with
-       21 ps to spare. The shaper's RTL is that of release 1.1, whose runs
-       gave it -125, +140 and +153 ps, because synthesis trades spare time
-       for area, so a unit's worst slack moves by about 200 ps when any unit
-       changes. One attempt at the path (copies of the select register and
-       the port's rate and burst selected a cycle ahead) reached +63 ps but
-       moved a rate write's effect one cycle past the window of section 8 of
-       the specification, which ``unit_shp`` caught, so it was not kept. The
-       shaper's layout at the layout configuration meets the clock with
-       +493 ps (``make pnr``).
+   * - Shaper misses the clock by 8 ps in full-size synthesis
+     - ``make synth`` of the release 1.3 RTL meets the clock at the slow
+       corner with ideal wires in every unit but the shaper, which misses it
+       by 8 ps at two endpoint bits, on the path from the port bucket
+       refresh's select register through the 16-port select of the settings
+       and levels and the refresh adders into ``b_room``. The layout estimate
+       of the same run, which counts the clock tree, meets the clock with
+       39 ps to spare. The shaper's RTL is that of release 1.1, whose runs
+       gave it -125, +140 and +153 ps, and release 1.2 gave it +54 ps,
+       because synthesis trades spare time for area, so a unit's worst slack
+       moves by about 200 ps when any unit changes. One attempt was made at
+       the path (copies of the select register and the port's rate and burst
+       selected a cycle ahead). It reached +63 ps but moved a rate write's
+       effect one cycle past the window of section 8 of the specification,
+       which ``unit_shp`` caught, so it was not kept. The shaper's
+       layout at the layout configuration meets the clock with +493 ps
+       (``make pnr``).
    * - Ranks by rate, reasoned rather than proven fair
      - The port pick ranks ready ports by frame rate (section 6.3 of the
        specification) and the dequeue engine ranks hungry ports by read rate
