@@ -79,7 +79,8 @@ known failure still runs in ``make test``, which counts it apart.
        the test failed every placement, with 25 Gb/s ports 0.31% to 2.34%
        short. On the release 1.2 RTL every port of the four placements is
        within 0.10%, with no idle cycle while a frame waits.
-       ``top_line_rate_exact_2`` fails on the release 1.2 RTL only when each
+       ``top_line_rate_exact_2`` fails on the release 1.2 RTL, with every
+       port of its four placements 1.90% to 2.05% short, but only when each
        port's backlog arrives as one burst, port after port. With the backlog
        interleaved over the four ports, that RTL carried every port at its
        rate, so the test sends the bursts port after port.
