@@ -157,7 +157,10 @@ known failure still runs in ``make test``, which counts it apart.
        on some seeds, on both releases. The raised readiness limits of
        section 6.3 moved the phases, and the dequeue read grant's last-cell
        order, applied to the hungry ports only, leaves every seed as it was.
-       No cause beyond the window's cut of the turns was traced.
+       No cause beyond the window's cut of the turns was traced. The same
+       test passed under Verilator in ``make coverage``, whose report
+       therefore takes either verdict for it and counts any other outcome as
+       a failure.
    * - Service bound checked at small frames only
      - The service bound of section 6.6 is checked at 64 and 65 bytes only,
        because at 1,518 bytes and above the buffer cannot hold a frame for

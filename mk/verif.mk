@@ -105,6 +105,10 @@ COV_TOP_BIN   := $(COV_DIR)/top/Vcov
 COV_POINT_FILES := $(wildcard dv/tb/*.svh rtl/*/*.sv)
 # Tests whose verdict here differs from the simulator's, none today
 COV_KNOWN_FAIL :=
+# Known failures whose verdict depends on the seed, so that under Verilator
+# they may pass or fail (Bequia-TM Known Issues). Their verdict is reported
+# here, and the simulator's run decides.
+COV_EITHER     := top_shaped_siblings_1
 # The longest runs under Verilator, longest first, so that the short ones
 # fill the other jobs at the end
 COV_FIRST     := top_pause_1 top_reset_domains_1 top_pause_toggle_1 top_line_rate_3 top_line_rate_4 \
@@ -307,7 +311,10 @@ define cov_report
  grep "^cover:" $(COV_DIR)/$(1)cover.txt
 @fails=0; for name in $(2); do \
    state=$$(cat $(COV_DIR)/$$name.result 2>/dev/null || echo "did not run"); \
-   if [[ " $(KNOWN_FAIL) $(COV_KNOWN_FAIL) " == *" $$name "* ]]; then \
+   if [[ " $(COV_EITHER) " == *" $$name "* ]]; then \
+     if [ "$$state" = pass ] || [ "$$state" = fail ]; then echo "$$name: $$state (known issue, seed-dependent)"; \
+     else echo "$$name: $$state"; fails=$$((fails + 1)); fi; \
+   elif [[ " $(KNOWN_FAIL) $(COV_KNOWN_FAIL) " == *" $$name "* ]]; then \
      if [ "$$state" = fail ]; then echo "$$name: fail (known issue)"; \
      else echo "$$name: $$state, but listed as a known failure"; fails=$$((fails + 1)); fi; \
    elif [ "$$state" != pass ]; then echo "$$name: $$state"; fails=$$((fails + 1)); fi; \
