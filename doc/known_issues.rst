@@ -65,7 +65,13 @@ known failure still runs in ``make test``, which counts it apart.
        test provokes such a wait. Ranking the dequeue engine's ports that are
        not hungry as well made ``top_shaped_siblings_1`` fail (a 3 Gb/s
        service at 2.923 Gb/s, 34 windows missed), so that group keeps plain
-       round robin. The cause was not traced.
+       round robin. The cause was not traced. The read grant's order of last
+       cells ahead of other cells among hungry ports is bounded by an
+       assertion (a port passed over by fewer grants of its own round robin
+       than there are ports), not by a proof. The same order applied to the
+       ports that are not hungry cost the 3 Gb/s service of
+       ``top_shaped_siblings_1`` peak-rate windows on 5 of 12 seeds against
+       2 of 12, so it applies to hungry ports only.
    * - Exact line-rate test limits
      - ``top_line_rate_exact_1`` and ``top_line_rate_exact_2`` fail a port
        whose MAC is idle for more than 0.5% of the window while one of its
@@ -77,13 +83,15 @@ known failure still runs in ``make test``, which counts it apart.
        the fault that the test was written for showed on fewer placements
        (seed 2 passed every placement on the release 1.1 RTL). On that RTL
        the test failed every placement, with 25 Gb/s ports 0.31% to 2.34%
-       short. On the release 1.2 RTL every port of the four placements is
-       within 0.10%, with no idle cycle while a frame waits.
+       short. On the release 1.3 RTL every port of its four placements is
+       within 0.09%, with no idle cycle while a frame waits.
        ``top_line_rate_exact_2`` fails on the release 1.2 RTL, with every
        port of its four placements 1.90% to 2.05% short, but only when each
        port's backlog arrives as one burst, port after port. With the backlog
        interleaved over the four ports, that RTL carried every port at its
-       rate, so the test sends the bursts port after port.
+       rate, so the test sends the bursts port after port. On the release
+       1.3 RTL every port of its four placements carries 25.000 Gb/s, with no
+       idle cycle while a frame waits.
    * - Port charge reaches the readiness test with no spare cycle
      - The shaper registers each scheduled charge, as the length plus the
        charged port's OVERHEAD, before its port bucket adders, so the port's
