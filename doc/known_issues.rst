@@ -241,14 +241,10 @@ known failure still runs in ``make test``, which counts it apart.
      - ``make lint`` runs slang with every warning an error, but slang's
        default warnings leave out narrowing conversions, which Verilator's
        -Wall reports in the same target.
-   * - CI time over its aim
-     - ``.ci/run`` on a clean clone of the release 1.2 RTL, with the
-       classifier's coverage, proofs and reduced-configuration tests, took
-       35 minutes on 8 cores, against an aim of 30. Other work ran on the
-       machine at the start of the run. It failed only on two classifier
-       cover points, which are now listed (Classifier Known Issues), and the
-       report passes on that run's data with the list. The run after the
-       list was added has not been timed.
+   * - CI time close to its aim
+     - ``.ci/run`` on a clean clone of the release 1.3 RTL took 29 minutes on
+       8 cores, against an aim of 30, with full-length simulations running
+       beside it for part of the run. A run alone was not timed.
    * - Layout unit by unit
      - ``make pnr`` lays out each unit alone at a small configuration (2
        ports, 4 sites, 8 services, 2 banks of 64 cells), because even there
