@@ -6,8 +6,8 @@ SystemVerilog for one core clock of 360 MHz on ASAP7. The behaviour at its
 ports and registers is specified in the Bequia-TM Interface Specification in
 `doc/`.
 
-This is release 1.2, which the revision field of the ID register reports as
-major 1, minor 2. It has every feature of the requirements. The figures it
+This is release 1.3, which the revision field of the ID register reports as
+major 1, minor 3. It has every feature of the requirements. The figures it
 misses and the checks it leaves out are listed in the Bequia-TM Known Issues.
 
 The units of `bqt_top` and their connections are shown below. Not drawn are
@@ -62,9 +62,12 @@ register that gates `bqt_adm` and `bqt_regs`.
 - 8,192 queues under 16 ports, 256 sites and 1,024 services. Strict priority
   and DWRR per service, committed round robin then excess DWRR per site and
   service, all masked by received PFC pause. A port is scheduled only while
-  it is short of waiting frames, ports about to run dry are served first, and
-  ports that start more frames a window go ahead of slower ones, so that a
-  25 Gb/s port keeps its rate beside ten 1 Gb/s and four 10 Gb/s ports.
+  it holds fewer than three waiting frames and five waiting cells, ports
+  about to run dry are served first, and ports that start more frames a
+  window go ahead of slower ones, so that a 25 Gb/s port keeps its rate
+  beside ten 1 Gb/s and four 10 Gb/s ports. The dequeue engine reads the last
+  cells of hungry ports first, so that four 25 Gb/s ports of 64 or 65-byte
+  frames keep their rates in every placement tested.
 - 1,296 dual-rate shapers with 26 fraction bits and 16 express rate caps.
 - A per-port PTP express queue that carries the ingress timestamp bit-exact.
 - An APB4 slave on its own clock. The registers and statistics it reaches are
@@ -128,24 +131,26 @@ long` runs the full-length tests, which `make test` runs in shortened form.
 |---|---|---|---|
 | Four 25 Gb/s ports, 64-byte frames, 50,000-cycle window | every port within 0.5%, 148.8 Mpps | 148.810 Mpps | `test` (`top_line_rate_1`) |
 | Ingress acceptance, four 25 Gb/s ports of 64-byte frames | 148.8 Mpps | 148.794 Mpps, no beat waits more than one cycle | `test` (`top_ingress_rate_1`) |
-| 16 ports of 1, 10 and 25 Gb/s, 65-byte frames | every port within 0.5% | 25 Gb/s ports within 0.01%, every port within 0.13%, 147.064 Mpps | `test` (`top_line_rate_2`) |
-| 16 ports offered exactly their line rates at 65 bytes after a backlog, four placements of the two 25 Gb/s ports | every port within 0.5%, its MAC not idle while its frames wait | every port within 0.10%, 25 Gb/s ports within 0.04%, no idle cycle while a frame waited | `test` (`top_line_rate_exact_1`) |
-| Four 25 Gb/s ports, alternating 64 and 65 bytes, and 9,216 bytes | every port within 0.5% | 147.924 Mpps at 64 and 65 bytes, 9,216 bytes within 0.02% | `test` (`top_line_rate_3`) |
-| 16 ports, 64-byte frames, all 1,024 services backlogged | every port within 0.5%, 148.8 Mpps | within 0.16%, 148.813 Mpps | `test` (`top_line_rate_4`) |
-| 16 ports, alternating 64 and 65 bytes, all services backlogged | every port within 0.5% | within 0.23%, 147.942 Mpps | `test` (`top_line_rate_5`) |
-| 16 ports at 64 and 65 bytes and alternating, 200,000-cycle window | every port within 0.5% | within 0.09% at 64 and 65 bytes (148.806 and 147.060 Mpps), within 0.11% alternating (147.929 and 147.928 Mpps) | `long` (`line_rate_mix16`, `line_rate_mix16_alternate`) |
+| 16 ports of 1, 10 and 25 Gb/s, 65-byte frames | every port within 0.5% | 25 Gb/s ports within 0.01%, every port within 0.12%, 147.060 Mpps | `test` (`top_line_rate_2`) |
+| 16 ports offered exactly their line rates at 65 bytes after a backlog, four placements of the two 25 Gb/s ports | every port within 0.5%, its MAC not idle while its frames wait | every port within 0.09%, 25 Gb/s ports within 0.03%, no idle cycle while a frame waited | `test` (`top_line_rate_exact_1`) |
+| Four 25 Gb/s ports offered exactly their line rate at 65 bytes after a burst a port, four placements among them 1, 2, 10, 15 and 0, 2, 4, 6, 200,000-cycle window | every port within 0.5%, its MAC not idle while its frames wait | every port at 25.000 Gb/s, no idle cycle while a frame waited | `test` (`top_line_rate_exact_2`) |
+| Four 25 Gb/s ports, alternating 64 and 65 bytes, and 9,216 bytes | every port within 0.5% | 147.933 Mpps at 64 and 65 bytes, 9,216 bytes within 0.01% | `test` (`top_line_rate_3`) |
+| 16 ports, 64-byte frames, all 1,024 services backlogged | every port within 0.5%, 148.8 Mpps | within 0.16%, 148.810 Mpps | `test` (`top_line_rate_4`) |
+| 16 ports, alternating 64 and 65 bytes, all services backlogged | every port within 0.5% | within 0.23%, 147.938 Mpps | `test` (`top_line_rate_5`) |
+| 16 ports at 64 and 65 bytes and alternating, 200,000-cycle window | every port within 0.5% | within 0.09% at 64 and 65 bytes (148.811 and 147.058 Mpps), within 0.10% alternating (147.929 and 147.928 Mpps) | `long` (`line_rate_mix16`, `line_rate_mix16_alternate`) |
 | Four 25 Gb/s ports at 1,518, 9,216 and mixed sizes, 200,000-cycle window | every port within 0.5% | within 0.002% | `long` (`line_rate_large`, `line_rate_large_mixed`) |
+| Four 25 Gb/s ports offered exactly their line rate at 64 and 65 bytes over 12 placements, and 10% above it over eight, 200,000-cycle window (100,000 at 65 bytes above line rate) | every port within 0.5%, its MAC not idle while its frames wait | every port at 25.000 Gb/s in every placement, no idle cycle while a frame waited | `long` (`line_rate_exact_quad_64`, `line_rate_exact_quad_65`, `line_rate_exact_quad_over_64`, `line_rate_exact_quad_over_65`) |
 | Service bound of the specification, 16 ports at 64 bytes | 13,716 bytes | longest gap 4,032 bytes | `test` (`top_line_rate_4`) |
 | DWRR shares against the fluid model | within 2% | queues within 1.00%, services 1.59%, sites 0.67% | `test` (`top_shaping_1`) |
-| Shaped nodes over every 100 us window | within 1% or one frame | 1 of 1,932 windows missed, site 0 1,567 bytes over against 1,538 across its rate rewrite (known issue), worst 1,446 bytes away from rewrites | `test` (`top_shaping_1`) |
-| Shaped services beside unshaped siblings, quanta of 9,216 bytes | within 1% or one frame per window, siblings within 2% | 2.010, 0.516 and 2.993 Gb/s against 2, 0.5 and 3, none of 300 windows missed, siblings within 0.44% | `test` (`top_shaped_siblings_1`) |
+| Shaped nodes over every 100 us window | within 1% or one frame | 3 of 1,932 windows missed across rate rewrites (known issue), site 0 1,567 bytes over and service 64 1,676 and 1,673 bytes short against 1,538, worst 1,440 bytes away from rewrites | `test` (`top_shaping_1`) |
+| Shaped services beside unshaped siblings, quanta of 9,216 bytes | within 1% or one frame per window, siblings within 2% | 2.026, 0.468 and 3.030 Gb/s against 2, 0.5 and 3, none of 300 windows missed, siblings 3.417 and 3.558 Gb/s against 3.5, 2.38% below at worst (known issue) | `test` (`top_shaped_siblings_1`) |
 | Strict queue beside DWRR queues | all of its service's rate | 0.500 of 0.5 Gb/s, DWRR queues 0 bytes | `test` (`top_shaping_1`) |
-| DWRR priorities under pause, 72,000-cycle intervals | within 2% of the fluid model | within 0.63% | `test` (`top_pause_1`) |
-| Quanta rewritten under traffic | no loss or reorder, shares within 2% after | within 0.20% | `test` (`top_quantum_race_1`) |
+| DWRR priorities under pause, 72,000-cycle intervals | within 2% of the fluid model | within 1.20% | `test` (`top_pause_1`) |
+| Quanta rewritten under traffic | no loss or reorder, shares within 2% after | within 0.39% | `test` (`top_quantum_race_1`) |
 | Configuration writes racing admission decisions | old or new value inside the window of the specification, exact outside | 2,027 decisions in windows, 873 of them value-dependent, no mismatch | `test` (`top_config_race_1`) |
-| Class, WRED field, port enable and length limit writes racing decisions | old or new value inside the window, exact outside | 104, 100 and 156 value-dependent decisions, 14 cut frames inside a limit write, no mismatch | `test` (`top_adm_race_1`) |
+| Class, WRED field, port enable and length limit writes racing decisions | old or new value inside the window, exact outside | 109, 100 and 156 value-dependent decisions, 14 cut frames inside a limit write, no mismatch | `test` (`top_adm_race_1`) |
 | OVERHEAD rewritten under traffic | each charge uses the old or the new value | 600 frames, 40 inside a write, charges exact | `test` (`top_overhead_race_1`) |
-| PRIO_MAP moving a queue into a paused priority | no loss, and the queue stops within the frames already decided | at most 1 frame after the write in 8 moves (test bound 6) | `test` (`top_prio_map_race_1`) |
+| PRIO_MAP moving a queue into a paused priority | no loss, and the queue stops within the frames already decided | at most 3 frames after the write in 8 moves (test bound 6) | `test` (`top_prio_map_race_1`) |
 | Credit returns 1 to 8 cycles after each beat | counts at the limit at rest, no overrun, no CREDIT_ERR | none seen | `test` (`top_credit_read_1`) |
 | Express decisions with the port at zero credits | exact | 0 of 272 and 0 of 58 checked as a range, 5 racing decisions within range | `test` (`top_admission_1`, `top_express_full_1`) |
 | Pause toggled around a decision, port without credit | no frame lost, commit never finds its FIFO full | 240 runs, none | `test` (`top_pause_toggle_1`) |
@@ -153,51 +158,55 @@ long` runs the full-length tests, which `make test` runs in shortened form.
 | Lossless incast at 25, 10 and 1 Gb/s with a 4 us upstream response, lossy classes overflowing | no lossless drop | none, headroom high-water at most 300 of 442 cells | `test` (`top_lossless_1`) |
 | Sync frame wait beyond the frame in progress | at most 120 cycles | every sync frame inside the bound, least slack 163 cycles | `test` (`top_express_1`) |
 | Post-reset sweep | at most 8,400 cycles | `s_axis_tready` high after 8,196 cycles, STATUS.ready read set by 8,210 | `test` (`top_reset_sweep_1`) |
-| Whole design | none, size reported | 583,946 cells, 731 macros, 0.63 mm2 | `synth` |
-| Setup at 2.777 ns, ideal wires, every unit | 0 ps or more (project aim +100 ps) | +54 ps in the shaper's port bucket refresh (known issue), +135 ps (scheduler), +171 ps (admission), +429 ps or more elsewhere | `synth` |
-| Setup at 2.777 ns, layout estimate with clock tree | 0 ps or more | +21 ps | `synth` |
+| Whole design | none, size reported | 583,448 cells, 731 macros, 0.63 mm2 | `synth` |
+| Setup at 2.777 ns, ideal wires, every unit | 0 ps or more (project aim +100 ps) | -8 ps in the shaper's port bucket refresh (known issue), +151 ps (admission), +172 ps (scheduler), +385 ps or more elsewhere | `synth` |
+| Setup at 2.777 ns, layout estimate with clock tree | 0 ps or more | +39 ps | `synth` |
 | Proofs | every task passes | 7 of 7, allocator, link table, list order and head views (one and two services) unbounded, at four cells and four queues | `formal` |
 | Drawn one-line faults (deliberate test bugs in copies of the RTL) | each killed, proved equivalent or waived, at most two waived | 44 rows of release 1.0: 36 killed, 6 proved equivalent, 2 waived. 8 rows drawn from the lines changed since, each run alone: 3 killed by their drawn test, 1 by a catch test, 2 proved equivalent, 2 open (known issue). 8 rows drawn from the port pick's rank by frame rate, three at a time: 8 killed by their drawn test. 6 rows drawn from the dequeue read grant's rank by read rate, three at a time: 6 killed by their drawn test, each by an assertion of the read grant | `mutants` |
-| Routing of the eight units at the layout configuration | every net routed, no router DRC violation | none unrouted, no violation | `pnr` |
-| Setup and hold at 2.777 ns and the APB clock, WC and BC corners | 0 ps or more | setup +493 ps (shaper, WC), hold +8 ps (cell buffer, BC) at worst | `pnr` |
-| Shaper cells at the layout configuration | under 40,000 | 37,264 entering the floorplan, 39,679 after layout | `pnr` |
-| Routed netlist equal to its RTL, with every unknown value held to the RTL | proven for every unit | 8 of 8 | `pnr` |
-| Full-size synthesized netlist in the top-level testbench, from unknown state | passes one top-level test | `top_smoke_1` passes (60 s, peak 1.8 GB) | `gate` (`GATE_TEST`) |
-| Full-size synthesized top leaves reset from unknown state | every control output known | known on every edge after the reset synchronizers, 8,306 core and 2,238 APB edges | `gate-reset` |
-| RTL lines and branches under Verilator | 90% each | 99.2% and 97.9%, measured with the port pick's rank but before the read grant's rank joined | `coverage` |
-| Cover points of the test plan | every point hit | 82 of 82 in the same run | `coverage` |
+| Routing of the eight units at the layout configuration | every net routed, no router DRC violation | none unrouted, no violation (five units from the release 1.2 run, not repeated) | `pnr` |
+| Setup and hold at 2.777 ns and the APB clock, WC and BC corners | 0 ps or more | setup +493 ps (shaper, WC), hold +8 ps (cell buffer, BC) at worst, both from the release 1.2 run, not repeated | `pnr` |
+| Shaper cells at the layout configuration | under 40,000 | 37,264 entering the floorplan, 39,679 after layout (release 1.2 run, not repeated) | `pnr` |
+| Routed netlist equal to its RTL, with every unknown value held to the RTL | proven for every unit | 8 of 8 (five from the release 1.2 run, not repeated) | `pnr` |
+| Full-size synthesized netlist in the top-level testbench, from unknown state | passes one top-level test | `top_smoke_1` passes (34 s, peak 1.7 GB) | `gate` (`GATE_TEST`) |
+| Full-size synthesized top leaves reset from unknown state | every control output known | every output but `m_axis_tdata` at its reset value while its reset is asserted (83 core and 9 APB edges), and known on every edge after the reset synchronizers (8,299 core and 2,249 APB edges), 10 of 10 output groups | `gate-reset` |
+| RTL lines and branches under Verilator | 90% each | 99.2% and 97.9% | `coverage` |
+| Cover points of the test plan | every point hit | 83 of 83 in the same run | `coverage` |
 
-`make pnr` ran on the release 1.2 RTL. Every unit was laid out from it, every
-net was routed with no router DRC violation, no setup or hold slack was
-negative at either corner, and every routed unit was proven equal to its RTL
-with every unknown value held to the RTL. The per-unit figures are in the
-following table, from the same run.
+`make pnr` laid out the scheduler, the dequeue engine and the register unit
+from the release 1.3 RTL. The other five units were not laid out again, because
+their RTL is that of release 1.2 apart from the ID constant of the shared
+package, which only the register unit reads. Every unit was routed with no
+router DRC violation, no setup or hold slack was negative at either corner, and
+every routed unit was proven equal to its RTL with every unknown value held to
+the RTL. The following table gives each unit's figures, those of bqt_calloc,
+bqt_cbuf, bqt_adm, bqt_qm and bqt_shp from the release 1.2 run.
 
 | Unit | Setup WC / BC (ps) | Hold WC / BC (ps) | Cells (netlist / after layout) |
 |---|---|---|---|
 | bqt_calloc | +801 / +975 | +40 / +34 | 3,739 / 3,861 |
 | bqt_cbuf | +1,577 / +1,774 | +34 / +8 | 3,178 / 7,458 |
-| bqt_sched | +769 / +958 | +42 / +25 | 20,486 / 22,119 |
-| bqt_regs | +1,236 / +1,684, pclk +3,427 / +3,728 | +67 / +31, pclk +66 / +31 | 20,998 / 23,390 |
+| bqt_sched | +789 / +969 | +53 / +21 | 20,524 / 22,064 |
+| bqt_regs | +1,299 / +1,685, pclk +3,472 / +3,748 | +68 / +31, pclk +67 / +31 | 20,878 / 23,000 |
 | bqt_adm | +722 / +926 | +51 / +11 | 32,466 / 40,963 |
-| bqt_deq | +947 / +1,455 | +45 / +28 | 35,010 / 42,565 |
+| bqt_deq | +954 / +1,488 | +55 / +31 | 35,029 / 42,475 |
 | bqt_qm | +1,050 / +1,494 | +57 / +24 | 38,490 / 41,727 |
 | bqt_shp | +493 / +1,261 | +52 / +20 | 37,264 / 39,679 |
 
-Cells, macros and worst slack per unit of the release 1.2 RTL, from one `make
-synth` run, with ideal clocks and wires by fan-out. Synthesis trades spare time for area, so
-these slacks move by up to about 200 ps from one run to the next.
+The following table gives the cells, macros and worst slack per unit of the
+release 1.3 RTL from one `make synth` run, with ideal clocks and wires by
+fan-out. Synthesis trades spare time for area, so these slacks move by up to
+about 200 ps from one run to the next.
 
 | Unit | Cells | Macros | Area (um2, with macros) | Worst slack (ps) |
 |---|---|---|---|---|
-| bqt_adm | 54,620 | 38 | 40,988 | +171 |
-| bqt_calloc | 5,117 | 24 | 7,395 | +593 |
-| bqt_cbuf | 19,527 | 128 | 355,066 | +1,666 |
-| bqt_qm | 42,832 | 124 | 89,823 | +877 |
-| bqt_sched | 227,690 | 44 | 41,142 | +135 |
-| bqt_shp | 116,154 | 222 | 35,749 | +54 |
-| bqt_deq | 99,858 | 7 | 16,386 | +429 |
-| bqt_regs | 17,775 | 144 | 42,474 | +489 |
+| bqt_adm | 54,702 | 38 | 40,999 | +151 |
+| bqt_calloc | 5,113 | 24 | 7,396 | +591 |
+| bqt_cbuf | 20,042 | 128 | 355,099 | +1,448 |
+| bqt_qm | 40,267 | 124 | 89,689 | +882 |
+| bqt_sched | 229,586 | 44 | 41,262 | +172 |
+| bqt_shp | 115,820 | 222 | 35,738 | -8 |
+| bqt_deq | 99,714 | 7 | 16,368 | +533 |
+| bqt_regs | 17,831 | 144 | 42,486 | +385 |
 
 A unit owns the paths that end in it. The layout estimate's latest path runs
 inside the shaper's bucket refresh.
