@@ -689,16 +689,12 @@ module bqt_deq_read
   else $error("more cell reads of a port in a window than the read spacing allows");
 
   // Last cells first
-  logic last_turn;
-
-  assign last_turn = (hungry & offer_last) != '0;
-
   bqt_deq_grant_in_group :
   assert property (@(posedge clk) disable iff (!rst_n) (grant & ~served) == '0)
   else $error("port %0d granted outside the group served", pick.port);
 
   bqt_deq_last_first :
-  assert property (@(posedge clk) disable iff (!rst_n) last_turn |-> grant_valid && pick.last)
+  assert property (@(posedge clk) disable iff (!rst_n) prefer_last |-> grant_valid && pick.last)
   else $error("port %0d granted another cell while a hungry port offered a last cell", pick.port);
 
   // Grants that passed over a best port of the group, counted apart for the
@@ -712,9 +708,9 @@ module bqt_deq_read
     end else if (grant_valid) begin
       for (int p = 0; p < PORTS; p++) begin
         if (group_best[p] && !grant[p]) begin
-          passed_over[last_turn][p] <= passed_over[last_turn][p] + 1'b1;
+          passed_over[prefer_last][p] <= passed_over[prefer_last][p] + 1'b1;
         end else begin
-          passed_over[last_turn][p] <= '0;
+          passed_over[prefer_last][p] <= '0;
         end
       end
     end
