@@ -20,12 +20,35 @@ module bqt_sched_owed #(
     input logic               out_of_turn,
     input logic               empty,
 
-    // Children with work and with a conforming PIR bucket
+    // Children searched for the parent in this cycle, with their work and
+    // PIR conformance as the search sees them
+    input logic [COUNT-1:0] sample,
     input logic [COUNT-1:0] work,
     input logic [COUNT-1:0] pir_ok,
 
     output logic [COUNT-1:0] waiting
 );
+
+  // ==========================================================================
+  // State at the search
+  // ==========================================================================
+
+  // A port has one decision in flight, so the children of its parents are
+  // searched once between two commits, and each child's flag holds the state
+  // that the search of the committing decision saw
+  logic [COUNT-1:0] blocked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocked <= '0;
+    end else begin
+      for (int unsigned c = 0; c < COUNT; c++) begin
+        if (sample[c]) begin
+          blocked[c] <= work[c] && !pir_ok[c];
+        end
+      end
+    end
+  end
 
   // ==========================================================================
   // Registered turn
@@ -65,8 +88,8 @@ module bqt_sched_owed #(
   // Counts of owed turns
   // ==========================================================================
 
-  // A child with work and a negative PIR bucket that the excess pointer
-  // passes over is owed a turn, up to two, held as waiting and spare. The
+  // A child that had work and a negative PIR bucket at the search, and that
+  // the excess pointer passes over, is owed a turn, up to two, held as waiting and spare. The
   // child served loses its count when it empties and one turn when an out of
   // turn visit ends.
   logic [COUNT-1:0] passed;
@@ -80,7 +103,7 @@ module bqt_sched_owed #(
       before_to = INDEX_W'(c) < child_q;
       passed[c]  = mark_q && INDEX_W'(c) >= first_q && INDEX_W'(c) <= last_q &&
           ((child_q < from_q) ? (after_from || before_to) : (after_from && before_to)) &&
-          work[c] && !pir_ok[c];
+          blocked[c];
     end
   end
 

@@ -55,6 +55,7 @@ module bqt_sched_service
   // A waiting service may take its owed turn ahead of the excess pointer of
   // its site
   logic [CFG.services-1:0] has_work;
+  logic [CFG.services-1:0] searched;
   logic [CFG.services-1:0] waiting;
 
   always_comb begin
@@ -77,6 +78,7 @@ module bqt_sched_service
       .turn_end   (service_turn.turn_end),
       .out_of_turn(service_turn.out_of_turn),
       .empty      (service_turn.empty),
+      .sample     (searched),
       .work       (has_work),
       .pir_ok     (service_pir_ok),
       .waiting    (waiting)
@@ -140,6 +142,7 @@ module bqt_sched_service
     queue_mask = prios_to_queues(~(pause_padded[PIDX_W'(site_dec.port)] | site_dec.pause),
                                  prio_map);
     for (int unsigned v = 0; v < CFG.services; v++) begin
+      searched[v] = site_valid && in_range[v];
       eligible[v] = site_valid && in_range[v] && service_pir_ok[v] &&
           (nonempty[v*SVC_QUEUES+:SVC_QUEUES] & queue_mask) != '0;
     end

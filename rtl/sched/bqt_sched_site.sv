@@ -78,6 +78,7 @@ module bqt_sched_site
 
   // A waiting site may take its owed turn ahead of the excess pointer
   logic [CFG.sites-1:0] has_work;
+  logic [CFG.sites-1:0] searched;
   logic [CFG.sites-1:0] waiting;
 
   always_comb begin
@@ -100,6 +101,7 @@ module bqt_sched_site
       .turn_end   (ptr_update.valid && ptr_update.turn_end),
       .out_of_turn(ptr_update.out_of_turn),
       .empty      (ptr_update.valid && ptr_update.empty),
+      .sample     (searched),
       .work       (has_work),
       .pir_ok     (site_pir_ok),
       .waiting    (waiting)
@@ -122,6 +124,7 @@ module bqt_sched_site
     last       = last_padded[port_index];
     mask       = ~(pause_padded[port_index] | port_dec.pause);
     for (int unsigned s = 0; s < CFG.sites; s++) begin
+      searched[s] = port_dec.valid && SITE_W'(s) >= first && SITE_W'(s) <= last;
       eligible[s] = SITE_W'(s) >= first && SITE_W'(s) <= last && site_pir_ok[s] &&
           (site_work[s] & mask) != '0;
     end
