@@ -67,6 +67,7 @@ module bqt_sched
   logic                                              held_site_ok;
   logic                                              held_service_ok;
   logic             [  CFG.sites-1:0][NUM_PRIOS-1:0] site_work;
+  logic             [  CFG.sites-1:0]                site_frames;
 
   port_dec_t                                         port_dec;
   site_dec_t                                         site_dec;
@@ -184,6 +185,7 @@ module bqt_sched
       .commit_stage_service(queue_dec.service),
       .site_rewrite        (site_rewrite),
       .site_work           (site_work),
+      .site_frames         (site_frames),
       .port_others         (port_others),
       .port_held_keep      (port_held_keep),
       .port_held_clear     (port_held_clear),
@@ -232,6 +234,7 @@ module bqt_sched
       .port_last      (port_last),
       .pfc_pause      (pfc_pause),
       .site_work      (site_work),
+      .site_frames    (site_frames),
       .site_cir_ok    (site_cir_ok),
       .site_pir_ok    (site_pir_ok),
       .ptr_update     (site_ptr_update),

@@ -119,6 +119,7 @@ module bqt_sched_commit
     site_rewrite.service       = queue_dec.service;
     site_rewrite.work          = others_work;
     site_rewrite.service_only  = '0;
+    site_rewrite.frames        = others_any || (queue_dec.service_found && queues_after != '0);
     if (queue_dec.service_found) begin
       if (pir_ok_padded[VIDX_W'(queue_dec.service)]) begin
         site_rewrite.work = others_work | service_work;

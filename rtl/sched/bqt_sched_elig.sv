@@ -45,6 +45,7 @@ module bqt_sched_elig
 
     // Bitmaps, with the site of the last commit held apart from its port
     output logic [CFG.sites-1:0][NUM_PRIOS-1:0] site_work,
+    output logic [CFG.sites-1:0]                site_frames,
     output logic [CFG.ports-1:0][NUM_PRIOS-1:0] port_others,
     output logic [CFG.ports-1:0][NUM_PRIOS-1:0] port_held_keep,
     output logic [CFG.ports-1:0][NUM_PRIOS-1:0] port_held_clear,
@@ -101,6 +102,8 @@ module bqt_sched_elig
   logic                                sweep_valid;
   logic [    LANES-1:0][NUM_PRIOS-1:0] lane_work_d;
   logic [    LANES-1:0][NUM_PRIOS-1:0] lane_work_q;
+  logic [    LANES-1:0]                lane_frames_d;
+  logic [    LANES-1:0]                lane_frames_q;
   logic                                commit_stage_valid_q;
   logic [SERVICE_W-1:0]                commit_stage_service_q;
 
@@ -128,6 +131,7 @@ module bqt_sched_elig
       served = in_decision(SERVICE_W'(service));
       lane_work_d[i] = (sweep_pir_ok[SWEEP_INDEX_W'(service)] && !served) ?
           queues_to_prios(sweep_nonempty[SWEEP_INDEX_W'(service)], prio_map) : '0;
+      lane_frames_d[i] = !served && sweep_nonempty[SWEEP_INDEX_W'(service)] != '0;
     end
   end
 
@@ -136,11 +140,13 @@ module bqt_sched_elig
       sweep_word             <= '0;
       sweep_valid            <= 1'b0;
       lane_work_q            <= '0;
+      lane_frames_q          <= '0;
       commit_stage_valid_q   <= 1'b0;
       commit_stage_service_q <= '0;
     end else begin
       sweep_valid            <= init_done && !sweep_stall;
       lane_work_q            <= lane_work_d;
+      lane_frames_q          <= lane_frames_d;
       commit_stage_valid_q   <= commit_stage_valid;
       commit_stage_service_q <= commit_stage_service;
       if (init_done && !sweep_stall) begin
@@ -154,6 +160,7 @@ module bqt_sched_elig
   // ==========================================================================
 
   logic [CFG.sites-1:0][NUM_PRIOS-1:0] sets;
+  logic [CFG.sites-1:0]                frame_sets;
   logic                                enq_served;
 
   // An enqueue to a service in Q, C1 or C2 would set its site from the
@@ -166,15 +173,19 @@ module bqt_sched_elig
 
   always_comb begin
     for (int unsigned s = 0; s < CFG.sites; s++) begin
-      sets[s] = '0;
+      sets[s]       = '0;
+      frame_sets[s] = 1'b0;
       for (int unsigned i = 0; i < LANES; i++) begin
         if (sweep_valid && sweep_rdata[i] == SITE_W'(s)) begin
           sets[s] |= lane_work_q[i];
+          frame_sets[s] |= lane_frames_q[i];
         end
       end
-      if (enq_valid && !enq_served && parent_rdata == SITE_W'(s) &&
-          pir_ok_padded[enq_service]) begin
-        sets[s][enq_prio] = 1'b1;
+      if (enq_valid && !enq_served && parent_rdata == SITE_W'(s)) begin
+        frame_sets[s] = 1'b1;
+        if (pir_ok_padded[enq_service]) begin
+          sets[s][enq_prio] = 1'b1;
+        end
       end
     end
   end
@@ -284,6 +295,27 @@ module bqt_sched_elig
       site_work <= '0;
     end else begin
       site_work <= site_work_next;
+    end
+  end
+
+  // Sites that hold a frame in any service, whatever its conformance or
+  // pause, for the owed turns of section 6.3. The commit rewrites its site
+  // from the frames left after the pop.
+  logic [CFG.sites-1:0] site_frames_next;
+
+  always_comb begin
+    for (int unsigned s = 0; s < CFG.sites; s++) begin
+      site_frames_next[s] = frame_sets[s] ||
+          ((site_rewrite.valid && site_rewrite.site == SITE_W'(s)) ? site_rewrite.frames :
+                                                                     site_frames[s]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      site_frames <= '0;
+    end else begin
+      site_frames <= site_frames_next;
     end
   end
 

@@ -5,7 +5,9 @@
 
 module bqt_sched_owed #(
     parameter int unsigned COUNT   = 256,
-    parameter int unsigned INDEX_W = 8
+    parameter int unsigned INDEX_W = 8,
+    // Cycles from the parent's search to the marks of the same decision
+    parameter int unsigned SEARCH_LEAD = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -89,9 +91,9 @@ module bqt_sched_owed #(
   // ==========================================================================
 
   // A child that had work and a negative PIR bucket at the search, and that
-  // the excess pointer passes over, is owed a turn, up to two, held as waiting and spare. The
-  // child served loses its count when it empties and one turn when an out of
-  // turn visit ends.
+  // the excess pointer passes over, is owed a turn, up to two, held as
+  // waiting and spare. The child served loses its count when it empties and
+  // one turn when an out of turn visit ends.
   logic [COUNT-1:0] passed;
   logic [COUNT-1:0] spare;
 
@@ -137,11 +139,37 @@ module bqt_sched_owed #(
   initial begin
     assert (COUNT <= 2 ** INDEX_W)
     else $fatal(1, "bqt_sched_owed index too narrow");
+    assert (SEARCH_LEAD >= 2)
+    else $fatal(1, "bqt_sched_owed search lead too short");
   end
 
   bqt_sched_owed_spare_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) (spare & ~waiting) == '0)
   else $error("child owed a second turn without the first");
+
+  // Every child marked was searched by the marking decision and by no other
+  // search since
+  logic [SEARCH_LEAD:1][COUNT-1:0] sample_history;
+  logic [COUNT-1:0] searched_since;
+
+  always_ff @(posedge clk) begin
+    sample_history[1] <= sample;
+    for (int unsigned k = 2; k <= SEARCH_LEAD; k++) begin
+      sample_history[k] <= sample_history[k-1];
+    end
+  end
+
+  always_comb begin
+    searched_since = '0;
+    for (int unsigned k = 1; k < SEARCH_LEAD; k++) begin
+      searched_since |= sample_history[k];
+    end
+  end
+
+  bqt_sched_owed_marks_own_search :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (passed & ~(sample_history[SEARCH_LEAD] & ~searched_since)) == '0)
+  else $error("child marked from a flag that the marking decision did not write");
 
   bqt_sched_owed_cov_spare :
   cover property (@(posedge clk) disable iff (!rst_n) (spare & waiting) != '0);

@@ -190,6 +190,7 @@ package bqt_sched_pkg;
     logic                 service_valid;
     logic [SERVICE_W-1:0] service;
     logic [NUM_PRIOS-1:0] service_only;
+    logic                 frames;
   } site_rewrite_t;
 
   // ==========================================================================

@@ -64,9 +64,11 @@ module bqt_sched_service
     end
   end
 
+  // V1 to the mark one cycle after C2
   bqt_sched_owed #(
-      .COUNT  (CFG.services),
-      .INDEX_W(SERVICE_W)
+      .COUNT      (CFG.services),
+      .INDEX_W    (SERVICE_W),
+      .SEARCH_LEAD(5)
   ) u_owed (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -20,6 +20,7 @@ module bqt_sched_site
 
     // Eligibility
     input logic [CFG.sites-1:0][NUM_PRIOS-1:0] site_work,
+    input logic [CFG.sites-1:0]                site_frames,
     input logic [CFG.sites-1:0]                site_cir_ok,
     input logic [CFG.sites-1:0]                site_pir_ok,
 
@@ -76,33 +77,37 @@ module bqt_sched_site
   // Sites waiting out of turn
   // ==========================================================================
 
-  // A waiting site may take its owed turn ahead of the excess pointer
-  logic [CFG.sites-1:0] has_work;
-  logic [CFG.sites-1:0] searched;
-  logic [CFG.sites-1:0] waiting;
+  // A waiting site may take its owed turn ahead of the excess pointer. Its
+  // turns are marked over the range that its port's S1 searched, which a
+  // topology write may change while the decision is in flight.
+  logic [ CFG.sites-1:0]             searched;
+  logic [ CFG.sites-1:0]             waiting;
+  logic [ CFG.ports-1:0][SITE_W-1:0] search_first;
+  logic [ CFG.ports-1:0][SITE_W-1:0] search_last;
+  logic [PORT_SLOTS-1:0][SITE_W-1:0] search_first_padded;
+  logic [PORT_SLOTS-1:0][SITE_W-1:0] search_last_padded;
 
-  always_comb begin
-    for (int unsigned s = 0; s < CFG.sites; s++) begin
-      has_work[s] = site_work[s] != '0;
-    end
-  end
+  assign search_first_padded = (PORT_SLOTS * SITE_W)'(search_first);
+  assign search_last_padded  = (PORT_SLOTS * SITE_W)'(search_last);
 
+  // S1 to the mark one cycle after C2
   bqt_sched_owed #(
-      .COUNT  (CFG.sites),
-      .INDEX_W(SITE_W)
+      .COUNT      (CFG.sites),
+      .INDEX_W    (SITE_W),
+      .SEARCH_LEAD(7)
   ) u_owed (
       .clk        (clk),
       .rst_n      (rst_n),
       .mark       (ptr_update.valid && ptr_update.excess_we),
       .mark_from  (excess_padded[PIDX_W'(ptr_update.port)]),
-      .mark_first (first_padded[PIDX_W'(ptr_update.port)]),
-      .mark_last  (last_padded[PIDX_W'(ptr_update.port)]),
+      .mark_first (search_first_padded[PIDX_W'(ptr_update.port)]),
+      .mark_last  (search_last_padded[PIDX_W'(ptr_update.port)]),
       .child      (ptr_update.site),
       .turn_end   (ptr_update.valid && ptr_update.turn_end),
       .out_of_turn(ptr_update.out_of_turn),
       .empty      (ptr_update.valid && ptr_update.empty),
       .sample     (searched),
-      .work       (has_work),
+      .work       (site_frames),
       .pir_ok     (site_pir_ok),
       .waiting    (waiting)
   );
@@ -135,9 +140,15 @@ module bqt_sched_site
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_dec <= '0;
+      s1_dec       <= '0;
+      search_first <= '0;
+      search_last  <= '0;
     end else begin
       s1_dec <= port_dec;
+      if (port_dec.valid) begin
+        search_first[port_index] <= first;
+        search_last[port_index]  <= last;
+      end
     end
   end
 
