@@ -897,9 +897,9 @@ at 10 Gb/s that is one frame plus 444 bytes. For a window across a rate change,
 r is the larger of the two rates.
 
 The bound counts from the decisions of the node. A node that is eligible but
-not yet picked, because a committed sibling, another node's decision or its
-port's descriptor FIFOs come first, sends up to r times that wait later than
-the bound assumes. It also assumes that r is below the node's share of its
+not yet picked, because a committed sibling, another node's decision, its
+port's PIR bucket or its port's descriptor FIFOs come first, sends up to r
+times that wait later than the bound assumes. It also assumes that r is below the node's share of its
 parent under DWRR, so that the node is never held back by its deficit while
 its PIR bucket is full.
 
