@@ -81,6 +81,8 @@ TOP_credit_read_1 := credit_read 1
 TOP_adm_race_1    := adm_race 1
 TOP_line_rate_exact_1 := line_rate_exact 1
 TOP_line_rate_exact_2 := line_rate_exact 2 +EXACT_MIX=quad +EXACT_WINDOW=200000
+TOP_shaped_sites_1 := shaped_sites 1
+TOP_shaped_sites_2 := shaped_sites 2 +SITES_RANDOM +SITES_LENGTHS=uniform
 
 # Full-length runs outside CI: name, test, seed and plusargs
 LONG_line_rate    := line_rate 1 +LR_SIZES=64,65,alternate +LR_MIXES=quad
@@ -98,6 +100,15 @@ LONG_line_rate_exact_quad_64 := line_rate_exact 3 +EXACT_MIX=quad +EXACT_LENGTH=
 LONG_line_rate_exact_quad_65 := line_rate_exact 4 +EXACT_MIX=quad +EXACT_WINDOW=200000 +EXACT_PLACEMENTS=12
 LONG_line_rate_exact_quad_over_64 := line_rate_exact 5 +EXACT_MIX=quad +EXACT_LENGTH=64 +EXACT_OVER=10 +EXACT_WINDOW=200000 +EXACT_PLACEMENTS=8
 LONG_line_rate_exact_quad_over_65 := line_rate_exact 6 +EXACT_MIX=quad +EXACT_OVER=10 +EXACT_WINDOW=100000 +EXACT_PLACEMENTS=8
+LONG_shaped_sites_uniform := shaped_sites 1 +SITES_LENGTHS=uniform
+LONG_shaped_sites_imix_3 := shaped_sites 3 +SITES_RANDOM
+LONG_shaped_sites_imix_4 := shaped_sites 4 +SITES_RANDOM
+LONG_shaped_sites_imix_5 := shaped_sites 5 +SITES_RANDOM
+LONG_shaped_sites_imix_6 := shaped_sites 6 +SITES_RANDOM
+LONG_shaped_sites_uniform_3 := shaped_sites 3 +SITES_RANDOM +SITES_LENGTHS=uniform
+LONG_shaped_sites_uniform_4 := shaped_sites 4 +SITES_RANDOM +SITES_LENGTHS=uniform
+LONG_shaped_sites_uniform_5 := shaped_sites 5 +SITES_RANDOM +SITES_LENGTHS=uniform
+LONG_shaped_sites_uniform_6 := shaped_sites 6 +SITES_RANDOM +SITES_LENGTHS=uniform
 
 # Classifier top-level tests: name, test, seed and plusargs
 CLS_smoke_1       := smoke 1 +APB_RANDOM_STRB

@@ -467,6 +467,15 @@ Review.
        levels, shares against the fluid computation scaled to the port's
        measured rate
      - ``top_dwrr_overdraft_1``
+   * - Peak-shaped sites beside unshaped sibling sites of one port at quanta
+       of 9,216 bytes, every queue offered its port's line rate, a 10 Gb/s
+       port of three sites and a 25 Gb/s port of four, each shaped site over
+       every 100 us window within the requirement plus the wait behind its
+       port's descriptor FIFOs (section 7.3 of the specification)
+     - ``top_shaped_sites_1`` (IMIX lengths, sites at 3.0, 2.0 and 7.2 Gb/s),
+       ``top_shaped_sites_2`` (uniform lengths, placements and rates drawn by
+       seed), ``shaped_sites_uniform``, ``shaped_sites_imix_3`` to ``_6`` and
+       ``shaped_sites_uniform_3`` to ``_6`` in ``make long``
    * - Random traffic on 16 ports with egress backpressure and tuser noise
      - ``top_random_1``, ``top_random_2``, ``top_smoke_1``, ``top_smoke_2``
    * - Allocator bank choice against the read bank, at full and small sizes
