@@ -23,10 +23,10 @@ module bqt_sched_owed #(
     input logic               empty,
 
     // Children searched for the parent in this cycle, with their work and
-    // PIR conformance as the search sees them
+    // whether their shaping lets them be served, as the search sees them
     input logic [COUNT-1:0] sample,
     input logic [COUNT-1:0] work,
-    input logic [COUNT-1:0] pir_ok,
+    input logic [COUNT-1:0] conforms,
 
     output logic [COUNT-1:0] waiting
 );
@@ -46,7 +46,7 @@ module bqt_sched_owed #(
     end else begin
       for (int unsigned c = 0; c < COUNT; c++) begin
         if (sample[c]) begin
-          blocked[c] <= work[c] && !pir_ok[c];
+          blocked[c] <= work[c] && !conforms[c];
         end
       end
     end
@@ -90,8 +90,8 @@ module bqt_sched_owed #(
   // Counts of owed turns
   // ==========================================================================
 
-  // A child that had work and a negative PIR bucket at the search, and that
-  // the excess pointer passes over, is owed a turn, up to two, held as
+  // A child that had work and was shaped out at the search, and that the
+  // excess pointer passes over, is owed a turn, up to two, held as
   // waiting and spare. The child served loses its count when it empties and
   // one turn when an out of turn visit ends.
   logic [COUNT-1:0] passed;

@@ -82,7 +82,7 @@ module bqt_sched_service
       .empty      (service_turn.empty),
       .sample     (searched),
       .work       (has_work),
-      .pir_ok     (service_pir_ok),
+      .conforms   (service_pir_ok),
       .waiting    (waiting)
   );
 

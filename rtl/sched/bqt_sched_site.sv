@@ -79,7 +79,10 @@ module bqt_sched_site
 
   // A waiting site may take its owed turn ahead of the excess pointer. Its
   // turns are marked over the range that its port's S1 searched, which a
-  // topology write may change while the decision is in flight.
+  // topology write may change while the decision is in flight. A site with
+  // frames is shaped out when its own PIR bucket is negative or when none of
+  // its services with work conforms.
+  logic [ CFG.sites-1:0]             shaped_in;
   logic [ CFG.sites-1:0]             searched;
   logic [ CFG.sites-1:0]             waiting;
   logic [ CFG.ports-1:0][SITE_W-1:0] search_first;
@@ -89,6 +92,12 @@ module bqt_sched_site
 
   assign search_first_padded = (PORT_SLOTS * SITE_W)'(search_first);
   assign search_last_padded  = (PORT_SLOTS * SITE_W)'(search_last);
+
+  always_comb begin
+    for (int unsigned s = 0; s < CFG.sites; s++) begin
+      shaped_in[s] = site_pir_ok[s] && site_work[s] != '0;
+    end
+  end
 
   // S1 to the mark one cycle after C2
   bqt_sched_owed #(
@@ -108,7 +117,7 @@ module bqt_sched_site
       .empty      (ptr_update.valid && ptr_update.empty),
       .sample     (searched),
       .work       (site_frames),
-      .pir_ok     (site_pir_ok),
+      .conforms   (shaped_in),
       .waiting    (waiting)
   );
 
