@@ -623,12 +623,14 @@ Frames picked in a node's committed state are not charged to its deficit, so
 committed traffic does not use up the node's share of the excess.
 
 A child is owed a turn when the DWRR pointer passes over it while the child
-holds work and its PIR bucket is negative. This covers the child whose turn
-was in progress when its bucket went negative and every child whose turn the
-pointer skips for that reason. A service holds work when one of its queues
-holds a frame, and a site when one of its services does, whatever their
-pause and their buckets. Both terms are taken as the decision that moves the
-pointer saw them when it searched the parent. A child is owed at most two turns. A child that
+holds work and is shaped out. A service is shaped out when its PIR bucket is
+negative, and a site when its PIR bucket is negative or when no service of it
+that holds work has a non-negative PIR bucket. This covers the child whose
+turn was in progress when a bucket went negative and every child whose turn
+the pointer skips for that reason. A service holds work when one of its
+queues holds a frame, and a site when one of its services does, whatever
+their pause. Both terms are taken as the decision that moves the pointer saw
+them when it searched the parent. A child is owed at most two turns. A child that
 is owed a turn is served ahead of the pointer whenever it is eligible, after
 the children in their committed state. Such children are taken in order from
 the pointer, and serving one of them does not move the pointer. Their frames

@@ -347,8 +347,8 @@ eligible child from the pointer travels with the decision as out of turn, and
 the commit then leaves the parent's excess pointer unchanged. C2 sends the old excess pointer, the child served, the
 parent's range and the turn's end to the stage that owns the counts. One
 cycle later every child in that range from the old pointer up to the served
-child gains a turn if it had work and a negative PIR bucket when the decision
-searched its parent, and the count of the served child is lowered or
+child gains a turn if it had work and was shaped out (section 6.3 of the
+specification) when the decision searched its parent, and the count of the served child is lowered or
 cleared. Each child keeps that state in a flag, written in S1 for sites and
 V1 for services for every child in the searched range, and the site stage
 keeps the site range that each port's S1 searched for its marks. A port has
@@ -359,8 +359,9 @@ before the next S1 and V1 of the port.
 A site's work for its owed turns is a bitmap of the sites that hold a frame
 in any service. ``bqt_sched_elig`` keeps it beside the work per priority,
 from the same sweeps, enqueues and commit rewrites, but without the
-conformance of the services, so that a site whose services are all shaped
-out is still owed the turns that the pointer passes.
+conformance of the services. A site with frames is shaped out when its PIR
+bucket is negative or its work per priority, which counts only conforming
+services, is empty.
 
 The pointers and the site's service range are decoded by group and by lane
 before the searches of S1 and V1, so that no bit of them drives a compare in
