@@ -83,6 +83,8 @@ TOP_line_rate_exact_1 := line_rate_exact 1
 TOP_line_rate_exact_2 := line_rate_exact 2 +EXACT_MIX=quad +EXACT_WINDOW=200000
 TOP_shaped_sites_1 := shaped_sites 1
 TOP_shaped_sites_2 := shaped_sites 2 +SITES_RANDOM +SITES_LENGTHS=uniform
+TOP_shaped_nested_1 := shaped_nested 1 +NESTED_LENGTHS=imix
+TOP_shaped_nested_2 := shaped_nested 2 +NESTED_LENGTHS=uniform
 
 # Full-length runs outside CI: name, test, seed and plusargs
 LONG_line_rate    := line_rate 1 +LR_SIZES=64,65,alternate +LR_MIXES=quad
@@ -109,6 +111,10 @@ LONG_shaped_sites_uniform_3 := shaped_sites 3 +SITES_RANDOM +SITES_LENGTHS=unifo
 LONG_shaped_sites_uniform_4 := shaped_sites 4 +SITES_RANDOM +SITES_LENGTHS=uniform
 LONG_shaped_sites_uniform_5 := shaped_sites 5 +SITES_RANDOM +SITES_LENGTHS=uniform
 LONG_shaped_sites_uniform_6 := shaped_sites 6 +SITES_RANDOM +SITES_LENGTHS=uniform
+LONG_shaped_nested_imix_3 := shaped_nested 3 +NESTED_LENGTHS=imix
+LONG_shaped_nested_imix_4 := shaped_nested 4 +NESTED_LENGTHS=imix
+LONG_shaped_nested_uniform_3 := shaped_nested 3 +NESTED_LENGTHS=uniform
+LONG_shaped_nested_uniform_4 := shaped_nested 4 +NESTED_LENGTHS=uniform
 
 # Classifier top-level tests: name, test, seed and plusargs
 CLS_smoke_1       := smoke 1 +APB_RANDOM_STRB

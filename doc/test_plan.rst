@@ -461,6 +461,17 @@ Review.
      - ``top_topology_1``
    * - Site work after shaped commits, sweep lanes and excess turns
      - ``top_sched_work_1``
+   * - Shaped sites beside unshaped sites at quanta of 9,216 bytes, with
+       every queue offered its port's line rate. One site has a single
+       service shaped to the site's own rate, and another holds its two
+       shaped services below their rates. Every 100 us window of each shaped
+       site and of each service whose own rate binds is checked against the
+       rate plus the wait behind the port's descriptor FIFOs, and the rate
+       over 400 us to 1%
+     - ``top_shaped_nested_1`` (IMIX lengths), ``top_shaped_nested_2``
+       (lengths of 64 to 1,518 bytes), ``shaped_nested_imix_3``,
+       ``shaped_nested_imix_4``, ``shaped_nested_uniform_3`` and
+       ``shaped_nested_uniform_4`` in ``make long``
    * - First and last entries of every register table
      - ``top_table_edges_1``
    * - DWRR quanta below the frame length at the site, service and queue

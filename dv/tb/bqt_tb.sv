@@ -925,6 +925,7 @@ module bqt_tb;
   `include "bqt_test_adm_race.svh"
   `include "bqt_test_line_rate_exact.svh"
   `include "bqt_test_shaped_sites.svh"
+  `include "bqt_test_shaped_nested.svh"
 
   initial begin
     string path;
@@ -991,7 +992,8 @@ module bqt_tb;
       "credit_read":   fork test_credit_read(); join
       "adm_race":      fork test_adm_race(); join
       "line_rate_exact": fork test_line_rate_exact(); join
-      "shaped_sites":  fork test_shaped_sites(); join
+      "shaped_sites": fork test_shaped_sites(); join
+      "shaped_nested": fork test_shaped_nested(); join
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
