@@ -85,6 +85,9 @@ TOP_shaped_sites_1 := shaped_sites 1
 TOP_shaped_sites_2 := shaped_sites 2 +SITES_RANDOM +SITES_LENGTHS=uniform
 TOP_shaped_nested_1 := shaped_nested 1 +NESTED_LENGTHS=imix
 TOP_shaped_nested_2 := shaped_nested 2 +NESTED_LENGTHS=uniform
+TOP_shaped_services_18 := shaped_services 18 +SVC_CASE=fixed +SVC_LENGTHS=imix
+TOP_shaped_services_2 := shaped_services 2 +SVC_CASE=near +SVC_LENGTHS=uniform
+TOP_shaped_services_6 := shaped_services 6 +SVC_CASE=random +SVC_LENGTHS=imix
 
 # Full-length runs outside CI: name, test, seed and plusargs
 LONG_line_rate    := line_rate 1 +LR_SIZES=64,65,alternate +LR_MIXES=quad
@@ -115,6 +118,12 @@ LONG_shaped_nested_imix_3 := shaped_nested 3 +NESTED_LENGTHS=imix
 LONG_shaped_nested_imix_4 := shaped_nested 4 +NESTED_LENGTHS=imix
 LONG_shaped_nested_uniform_3 := shaped_nested 3 +NESTED_LENGTHS=uniform
 LONG_shaped_nested_uniform_4 := shaped_nested 4 +NESTED_LENGTHS=uniform
+LONG_shaped_services_fixed := shaped_services 1 +SVC_CASE=fixed +SVC_LENGTHS=imix +SVC_SPAN=1440000
+LONG_shaped_services_near := shaped_services 1 +SVC_CASE=near +SVC_LENGTHS=imix +SVC_SPAN=1440000
+LONG_shaped_services_random_1 := shaped_services 1 +SVC_CASE=random +SVC_LENGTHS=imix +SVC_SPAN=720000
+LONG_shaped_services_random_2 := shaped_services 2 +SVC_CASE=random +SVC_LENGTHS=uniform +SVC_SPAN=720000
+LONG_shaped_services_random_3 := shaped_services 3 +SVC_CASE=random +SVC_LENGTHS=imix +SVC_SPAN=720000
+LONG_shaped_services_random_4 := shaped_services 4 +SVC_CASE=random +SVC_LENGTHS=uniform +SVC_SPAN=720000
 
 # Classifier top-level tests: name, test, seed and plusargs
 CLS_smoke_1       := smoke 1 +APB_RANDOM_STRB

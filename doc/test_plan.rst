@@ -472,6 +472,20 @@ Review.
        (lengths of 64 to 1,518 bytes), ``shaped_nested_imix_3``,
        ``shaped_nested_imix_4``, ``shaped_nested_uniform_3`` and
        ``shaped_nested_uniform_4`` in ``make long``
+   * - Services peak-shaped at 15% to 95% of their equal share beside
+       unshaped siblings at quanta of 9,216 bytes, with every queue offered
+       its port's line rate and the excess dropped by its threshold. Each
+       100 us window, with bytes counted at each frame's first egress beat,
+       is held to 1% or one maximum frame of the rate, plus the rate times
+       the line time of the 28 beats that can hold back the port's next
+       decision. Ports at line rate, unshaped services against the fluid
+       computation
+     - ``top_shaped_services_18`` (3.0 Gb/s on a 10 Gb/s port, 2.0 and
+       0.5 Gb/s on a 25 Gb/s port, IMIX lengths), ``top_shaped_services_2``
+       (7.917 Gb/s beside an equal share of 8.33 Gb/s, lengths of 64 to
+       1,518 bytes), ``top_shaped_services_6`` (random placement),
+       ``shaped_services_fixed``, ``_near`` and ``_random_1`` to ``_4`` in
+       ``make long``
    * - First and last entries of every register table
      - ``top_table_edges_1``
    * - DWRR quanta below the frame length at the site, service and queue

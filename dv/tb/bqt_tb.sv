@@ -926,6 +926,7 @@ module bqt_tb;
   `include "bqt_test_line_rate_exact.svh"
   `include "bqt_test_shaped_sites.svh"
   `include "bqt_test_shaped_nested.svh"
+  `include "bqt_test_shaped_services.svh"
 
   initial begin
     string path;
@@ -994,6 +995,7 @@ module bqt_tb;
       "line_rate_exact": fork test_line_rate_exact(); join
       "shaped_sites": fork test_shaped_sites(); join
       "shaped_nested": fork test_shaped_nested(); join
+      "shaped_services": fork test_shaped_services(); join
       default:          tb_error($sformatf("unknown test %s", test_name));
     endcase
 
