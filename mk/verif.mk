@@ -107,8 +107,8 @@ COV_POINT_FILES := $(wildcard dv/tb/*.svh rtl/*/*.sv)
 COV_KNOWN_FAIL :=
 # Known failures whose verdict depends on the seed, so that under Verilator
 # they may pass or fail (Bequia-TM Known Issues). Their verdict is reported
-# here, and the simulator's run decides.
-COV_EITHER     := top_shaped_siblings_1
+# here, and the simulator's run decides. None today.
+COV_EITHER     :=
 # The longest runs under Verilator, longest first, so that the short ones
 # fill the other jobs at the end
 COV_FIRST     := top_pause_1 top_reset_domains_1 top_pause_toggle_1 top_line_rate_3 top_line_rate_4 \
