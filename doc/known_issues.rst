@@ -16,41 +16,49 @@ known failure still runs in ``make test``, which counts it apart.
    * - Issue
      - Reason and status
    * - Shaped nodes miss three 100 us windows across their rate rewrites
-     - ``top_shaping_1`` fails (known failure). Site 0, whose PIR is
-       rewritten from 1.0 to 0.4 Gb/s under traffic with a burst of one
-       1,538-byte frame, sent 10,766 bytes in one window, 1,567 bytes above
-       the most that section 10 of the specification allows for any change
-       point, against 1,538 allowed by the requirement and 1,560 by section
-       7.3 at the higher rate. Between frames the site's lag behind its rate
-       varies by about 600 bytes, so it waits with tokens in hand while other
-       frames of its port go first, which section 7.3 allows. Service 64,
-       whose PIR is rewritten from 0.5 to 1.5 Gb/s, sent 1,676 and 1,673
-       bytes less than allowed for in two windows across its rewrite. These
-       two misses came with the raised readiness limits of section 6.3, and
-       their cause was not traced. Before that change its worst window across
-       the rewrite was 1,536 bytes short.
-       Every other window of the six shaped nodes meets the requirement
-       (worst 1,440 bytes away from a rewrite), and every DWRR share is within
-       2% of the fluid computation (queues 1.00%, services 1.59%). Two
-       attempts were made at the site 0 figure, the owed DWRR turns of section
-       6.3 and the change window of the test.
-   * - Shaper misses the clock by 8 ps in full-size synthesis
-     - ``make synth`` of the release 1.3 RTL meets the clock at the slow
+     - ``top_shaping_1`` fails (known failure). Three windows across a rate
+       rewrite are further from the rate than the requirement's one maximum
+       frame (1,538 bytes). Both causes were traced decision by decision, and
+       both are waits that section 7.3 of the specification allows for.
+       Site 0, rewritten from 1.0 to 0.4 Gb/s under traffic with a burst of
+       one frame, sent 10,766 bytes in the window from cycle 77,400, 1,567
+       above the test's highest figure for any change point. An express
+       frame had taken its port's PIR bucket negative, and the port was not
+       ready for about 430 cycles while site 0 conformed with its FIFOs
+       empty. That wait holds 144 bytes at the old rate and 48 at the new,
+       and the window across the drop keeps the difference. Section 7.3
+       allows r times the wait, about 150 bytes, above its 1,560. Service 64,
+       rewritten from 0.5 to 1.5 Gb/s, sent 1,676 and 1,673 bytes less than
+       allowed for in two windows across its rewrite. Its site is unshaped
+       and is never owed a turn, and the service's owed turns act only
+       within its site's turns. It conformed again just after its site's
+       turn ended and waited about 1,160 cycles for the next site's turn of
+       48 frames, 620 bytes at 1.5 Gb/s, which section 7.3 allows as a wait
+       behind another node's decision. Meeting the requirement in these cases
+       would take a port PIR bucket that never holds back a conforming site
+       and owed turns that reach a service's parent. Neither is in this
+       release. Every other window of the six shaped nodes meets the
+       requirement (worst 1,440 bytes away from a rewrite), and every DWRR
+       share is within 2% of the fluid computation (queues 1.00%, services
+       1.59%).
+   * - Shaper misses the clock by 57 ps in full-size synthesis
+     - ``make synth`` of the release 1.4 RTL meets the clock at the slow
        corner with ideal wires in every unit but the shaper, which misses it
-       by 8 ps at two endpoint bits, on the path from the port bucket
+       by 57 ps at three endpoint bits, on the path from the port bucket
        refresh's select register through the 16-port select of the settings
        and levels and the refresh adders into ``b_room``. The layout estimate
        of the same run, which counts the clock tree, meets the clock with
-       39 ps to spare. The shaper's RTL is that of release 1.1, whose runs
-       gave it -125, +140 and +153 ps, and release 1.2 gave it +54 ps,
-       because synthesis trades spare time for area, so a unit's worst slack
-       moves by about 200 ps when any unit changes. One attempt was made at
-       the path (copies of the select register and the port's rate and burst
+       23 ps to spare on the same path. The shaper's RTL is that of release
+       1.1. Its worst slack was -125, +140 and +153 ps in the runs of that
+       release, +54 ps in release 1.2 and -8 ps in release 1.3, and +22 ps in
+       a run of an intermediate state of this release's scheduler, because
+       synthesis trades spare time for area and a unit's worst slack moves
+       by about 200 ps when any unit changes. One attempt was made at the
+       path (copies of the select register and the port's rate and burst
        selected a cycle ahead). It reached +63 ps but moved a rate write's
        effect one cycle past the window of section 8 of the specification,
-       which ``unit_shp`` caught, so it was not kept. The shaper's
-       layout at the layout configuration meets the clock with +493 ps
-       (``make pnr``).
+       which ``unit_shp`` caught, so it was not kept. The shaper's layout at
+       the layout configuration meets the clock with +493 ps (``make pnr``).
    * - Ranks by rate, reasoned rather than proven fair
      - The port pick ranks ready ports by frame rate (section 6.3 of the
        specification) and the dequeue engine ranks hungry ports by read rate
@@ -111,11 +119,14 @@ known failure still runs in ``make test``, which counts it apart.
        cycle later, after the port's next pick.
    * - Owed DWRR turns checked through rates only
      - No test checks owed turns decision by decision. They are checked
-       through the rates and shares of ``top_shaping_1``,
-       ``top_shaped_siblings_1`` and ``top_sched_work_1``. Owed turns are
-       marked from the work and PIR state one cycle after the commit, not at
-       the pick, and a child is owed at most two turns, so a child whose rate
-       is close to its DWRR share can still wait for the pointer.
+       through the rates, shares and 100 us windows of ``top_shaping_1``,
+       ``top_shaped_siblings_1``, ``top_shaped_services_*``,
+       ``top_shaped_sites_*``, ``top_shaped_nested_*`` and
+       ``top_sched_work_1``, and by an assertion that every child marked was
+       searched by the decision that marks it and by no search since. A
+       child is owed at most two turns, so a child whose rate is close to its
+       DWRR share can still wait for the pointer. A service's owed turns act
+       only within its site's turns (see the item on ``top_shaping_1``).
        ``top_sched_work_1`` uses quanta of 256 bytes. With quanta of 9,216 its
        sites were 4.48% from their fluid shares in a 36,000-cycle window,
        before and after the owed turns, which was run only in a copy of the
@@ -151,24 +162,49 @@ known failure still runs in ``make test``, which counts it apart.
        port's head frame may have been read, which is wider than the decision
        window of section 4.1. Every other express decision of
        ``top_admission_1`` and ``top_express_full_1`` is exact.
-   * - Shaped siblings depend on the seed
-     - ``top_shaped_siblings_1`` fails (known failure). Its two unshaped
-       sibling services of the 10 Gb/s port carry 3.417 and 3.558 Gb/s
-       against a fluid share of 3.500 each (-2.38%, limit 2%). At quanta of
-       9,216 bytes a 72,000-cycle window holds about nine turns of each, so
-       where the window cuts a turn moves a share by several percent. The
-       test passed at seed 1 on the release 1.2 RTL, but across seeds 1 to 30
-       it failed 9 times on that RTL and 13 times on this one, on sibling
-       shares (up to 2.9% off) and on 100 us windows of the 3 Gb/s service
-       (up to 2,365 bytes short against 1,538 allowed). The windows of
-       shaped services at full quanta therefore miss the shaping requirement
-       on some seeds, on both releases. The raised readiness limits of
-       section 6.3 moved the phases, and the dequeue read grant's last-cell
-       order, applied to the hungry ports only, leaves every seed as it was.
-       No cause beyond the window's cut of the turns was traced. The same
-       test passed under Verilator in ``make coverage``, whose report
-       therefore takes either verdict for it and counts any other outcome as
-       a failure.
+   * - Shaped windows beyond one frame by the wait behind the FIFOs
+     - The requirement holds a shaped node to one maximum frame (1,538
+       bytes) of its rate in every 100 us window. Section 7.3 of the
+       specification adds r times the node's wait behind its port's
+       descriptor FIFOs, which the readiness limits of section 6.3 make up to
+       one maximum frame and a few cells of line time, about 700 to 1,000
+       bytes at 3 Gb/s on a 10 Gb/s port. The shaped-node tests added in
+       this release hold each window to that sum, and some windows pass the
+       requirement's figure: 1 of 366 in ``top_shaped_sites_1`` and ``_2``
+       (1,690 bytes over), 2 of 366 in ``top_shaped_nested_1`` and ``_2``
+       (2,214 bytes short), none in the three CI runs of
+       ``top_shaped_services``, and 6 and 8 of 781 in the two long runs of
+       that test (worst 1,892 bytes short). These windows were not traced
+       one by one. Each is inside the allowance of section 7.3.
+       ``top_shaped_siblings_1`` holds every window to 1,538 bytes. It passes
+       at its seed, but across seeds 1 to 20 on this release it fails 9
+       times: 8 on one window of a shaped service (worst 1,750 bytes short
+       and 1,635 over, inside the 2,550 that section 7.3 allows) and seed 14
+       on its sibling shares (3.398 and 3.631 Gb/s against 3.5). A
+       72,000-cycle span holds about nine 9,216-byte turns of each sibling,
+       so where it cuts a turn moves a share by several percent. Over
+       442,800 cycles the shares were within 0.66% at seeds 1 to 6 on an
+       intermediate state of this release. Before the owed-turn change the
+       same 20 seeds failed 9 times, four of them on windows up to 2,993
+       bytes short. Which seeds fail moves with changes that mark no site in
+       the run (seed 2 passes and fails on two states of this release that
+       both mark no site there), so the windows near 1,538 bytes follow the
+       run's phase rather than the owed turns. The test passes under
+       Verilator in ``make coverage`` as well.
+   * - A shaped service waits out a sibling site's turn
+     - Owed turns are kept at each level, so a service's owed turns act
+       only within its site's turns. When the PIR bucket of a shaped service
+       refills while another site of its port holds the port's DWRR pointer,
+       the service waits for that site's turn to end, up to a site quantum
+       and a frame of line time (about 8.6 us at 10 Gb/s with quanta of
+       9,216 bytes). Its bucket fills to its burst meanwhile and the rest of
+       the tokens are lost. Section 7.3 counts the wait behind another node's
+       decision but does not bound it. Service 64 of ``top_shaping_1`` misses
+       two windows this way (traced), and the random case of
+       ``top_shaped_services`` places one site on each port for this reason.
+       No test measures the miss with shaped services under several busy
+       sites. Owing a site a turn for the owed turns of its services would
+       change the site shares of section 6.3 and is not in this release.
    * - Service bound checked at small frames only
      - The service bound of section 6.6 is checked at 64 and 65 bytes only,
        because at 1,518 bytes and above the buffer cannot hold a frame for
@@ -209,26 +245,37 @@ known failure still runs in ``make test``, which counts it apart.
        ``fork`` and ``join``, so that Verilator gives its code a C++ function
        of its own, and a new test must be added in the same form.
 
-   * - Two planted faults in the owed DWRR turns survive
-     - Rows m50 to m57 were drawn from the lines changed after the previous
-       draw (owed turns, bounded reads, the registered port charge and the
-       register crossing). Run one by one against their tests, m50, m52 and
-       m57 are killed by their drawn test, m51 by ``top_lossless_1`` (catch
-       row), and m53 and m54 are proved equivalent. m55 and m56, in
-       ``bqt_sched_owed``, survive ``top_random_1``, ``top_sched_work_1`` and
-       ``top_dwrr_overdraft_1`` (and m55 ``top_shaped_siblings_1``), because
-       no test checks owed turns decision by decision (see the item on owed
-       turns). They stand in the table as open rows, which ``make mutants``
-       counts apart and which do not fail it. The release 1.0 rows keep their
-       outcomes: 36 killed, 6 proved equivalent and 2 waived (m11, m13).
-       Rows m58 to m65 were drawn from the port pick's rank by frame rate,
-       four in control logic, and run three at a time. Each is killed by its
-       drawn test, ``unit_sched_port``, and m43 and m44 are still killed by
-       it. m58 to m60, which corrupt the windows of frame starts and credit
-       returns, pass ``top_line_rate_1`` and ``top_line_rate_2``, so only the
-       unit test sees them. ``top_line_rate_exact_1`` fails without a fault
-       (known failure), so it kills nothing. The whole table of 60 rows has
-       not been run in one ``make mutants`` on this RTL outside CI.
+   * - Four planted faults of the owed-turn change survive
+     - Rows m72 to m79 were drawn from the lines of this release's owed-turn
+       change and run one by one against ``top_shaped_nested_1``. m72, m76,
+       m77 and m78 are killed, m77 by the assertion that every child marked
+       was searched by the decision that marks it. m73, m74, m75 and m79
+       survive it and ``top_shaped_nested_2``, ``top_shaped_sites_1``,
+       ``top_shaped_sites_2``, ``top_random_1``, ``top_sched_work_1`` and
+       ``top_topology_1``. m73 to m75 corrupt the sets and the commit rewrite
+       of the sites' frame and work bitmaps, which the sweep mends within 64
+       cycles, so they delay or add owed marks by a few cycles and move no
+       rate beyond its allowance in these tests. m79 writes a port's searched
+       range in the cycles without a decision, which differs only for a
+       port's first decision or a topology write while a decision is in
+       flight. They stand in the table as open rows, which ``make mutants``
+       counts apart and which do not fail it.
+       m55 and m56, in ``bqt_sched_owed``, which no earlier test killed, are
+       killed by ``top_shaped_nested_2`` and ``top_shaped_sites_1`` (catch
+       rows). m55 fails by 160 bytes in one window only. It splits a
+       2.0 Gb/s site between its two services at 0.5 and 1.5 Gb/s, where
+       equal quanta give 1.0 each, and the test checks a service held back
+       by its site for overshoot only.
+       Rows m50 to m57 were drawn from the lines changed after the draw
+       before them (owed turns, bounded reads, the registered port charge and
+       the register crossing): m50, m52 and m57 are killed by their drawn
+       test, m51 by ``top_lossless_1`` (catch row), and m53 and m54 are
+       proved equivalent. The release 1.0 rows keep their outcomes: 36
+       killed, 6 proved equivalent and 2 waived (m11, m13). Rows m58 to m65,
+       drawn from the port pick's rank by frame rate, are each killed by
+       ``unit_sched_port``. m58 to m60, which corrupt the windows of frame
+       starts and credit returns, pass ``top_line_rate_1`` and
+       ``top_line_rate_2``, so only the unit test sees them.
    * - Port pick unit test holds its inputs still
      - ``unit_sched_port`` changes waiting counts, pause, work and credit
        rates only while every port is disabled, so it checks readiness,
@@ -242,9 +289,9 @@ known failure still runs in ``make test``, which counts it apart.
        default warnings leave out narrowing conversions, which Verilator's
        -Wall reports in the same target.
    * - CI time close to its aim
-     - ``.ci/run`` on a clean clone of the release 1.3 RTL took 29 minutes on
-       8 cores, against an aim of 30, with full-length simulations running
-       beside it for part of the run. A run alone was not timed.
+     - ``.ci/run`` on a clean clone of the release 1.4 RTL took CI_MINUTES
+       minutes on 8 cores, against an aim of 30. This release adds seven
+       top-level tests and eight planted faults to the run.
    * - Layout unit by unit
      - ``make pnr`` lays out each unit alone at a small configuration (2
        ports, 4 sites, 8 services, 2 banks of 64 cells), because even there
@@ -268,9 +315,11 @@ known failure still runs in ``make test``, which counts it apart.
        alike in both designs, and their layout netlists keep every register
        whose power-up value outlasts the reset. The register unit's
        clock-crossing rule is checked only between the synthesized and
-       routed netlists.
+       routed netlists, and its proof against the RTL, which has two clocks,
+       starts from both resets asserted together with no clock edge counted
+       in reset, where the other units' proofs count four.
    * - Full-size netlist simulation
-     - The full-size synthesized netlist of the release 1.3 RTL passes
+     - The full-size synthesized netlist of the release 1.4 RTL passes
        ``top_smoke_1`` in place of the RTL from unknown state (``make
        gate``), and holds every output but ``m_axis_tdata`` at its reset value
        while its reset is asserted and known after it (``make gate-reset``).
