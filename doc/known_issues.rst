@@ -245,7 +245,7 @@ known failure still runs in ``make test``, which counts it apart.
        ``fork`` and ``join``, so that Verilator gives its code a C++ function
        of its own, and a new test must be added in the same form.
 
-   * - Four planted faults of the owed-turn change survive
+   * - Five planted faults survive the owed-turn change
      - Rows m72 to m79 were drawn from the lines of this release's owed-turn
        change and run one by one against ``top_shaped_nested_1``. m72, m76,
        m77 and m78 are killed, m77 by the assertion that every child marked
@@ -259,7 +259,14 @@ known failure still runs in ``make test``, which counts it apart.
        range in the cycles without a decision, which differs only for a
        port's first decision or a topology write while a decision is in
        flight. They stand in the table as open rows, which ``make mutants``
-       counts apart and which do not fail it.
+       counts apart and which do not fail it. m19, a release 1.0 row in the
+       C3 correction of the site work, no longer fails its catch test
+       ``top_sched_work_1``: it clears a site's work while the site holds
+       frames, and the owed turns now count that site as shaped out and give
+       back the turns the pointer passes, which recovers the measured share.
+       Of the other tests only ``top_shaped_siblings_1`` fails with it, by
+       57 bytes in one window, which moves with the run's phase, so m19 is an
+       open row as well.
        m55 and m56, in ``bqt_sched_owed``, which no earlier test killed, are
        killed by ``top_shaped_nested_2`` and ``top_shaped_sites_1`` (catch
        rows). m55 fails by 160 bytes in one window only. It splits a
@@ -288,10 +295,14 @@ known failure still runs in ``make test``, which counts it apart.
      - ``make lint`` runs slang with every warning an error, but slang's
        default warnings leave out narrowing conversions, which Verilator's
        -Wall reports in the same target.
-   * - CI time close to its aim
-     - ``.ci/run`` on a clean clone of the release 1.4 RTL took CI_MINUTES
-       minutes on 8 cores, against an aim of 30. This release adds seven
-       top-level tests and eight planted faults to the run.
+   * - CI time beyond its aim
+     - ``.ci/run`` on a clean clone of the release 1.4 RTL took 59 minutes
+       on 8 cores with nothing else running, against an aim of 30 and a limit
+       of 120. This release adds seven top-level tests and eight planted
+       faults to the run. That run failed on m19 alone, which is now an open
+       row (see the item on planted faults). The run was not repeated after
+       that row was added. ``make mutants-report`` on its results then counts
+       no survivor.
    * - Layout unit by unit
      - ``make pnr`` lays out each unit alone at a small configuration (2
        ports, 4 sites, 8 services, 2 banks of 64 cells), because even there

@@ -165,14 +165,14 @@ long` runs the full-length tests, which `make test` runs in shortened form.
 | Setup at 2.777 ns, ideal wires, every unit | 0 ps or more (project aim +100 ps) | -57 ps in the shaper's port bucket refresh (known issue), +26 ps (scheduler, in its port stage, below the aim), +139 ps (register unit), +190 ps (admission), +238 ps or more elsewhere | `synth` |
 | Setup at 2.777 ns, layout estimate with clock tree | 0 ps or more | +23 ps | `synth` |
 | Proofs | every task passes | 7 of 7, allocator, link table, list order and head views (one and two services) unbounded, at four cells and four queues | `formal` |
-| Drawn one-line faults (deliberate test bugs in copies of the RTL) | each killed, proved equivalent or waived, at most two waived | 44 rows of release 1.0: 36 killed, 6 proved equivalent, 2 waived. 8 rows drawn from the lines changed since, each run alone: 3 killed by their drawn test, 3 by a catch test, 2 proved equivalent. 8 rows drawn from the port pick's rank by frame rate, three at a time: 8 killed by their drawn test. 6 rows drawn from the dequeue read grant's rank by read rate, three at a time: 6 killed by their drawn test, each by an assertion of the read grant. 8 rows drawn from this release's owed-turn change, each run alone: 4 killed by their drawn test, 4 open (known issue) | `mutants` |
+| Drawn one-line faults (deliberate test bugs in copies of the RTL) | each killed, proved equivalent or waived, at most two waived | 44 rows of release 1.0: 35 killed, 6 proved equivalent, 2 waived, 1 open (m19, known issue). 8 rows drawn from the lines changed since, each run alone: 3 killed by their drawn test, 3 by a catch test, 2 proved equivalent. 8 rows drawn from the port pick's rank by frame rate, three at a time: 8 killed by their drawn test. 6 rows drawn from the dequeue read grant's rank by read rate, three at a time: 6 killed by their drawn test, each by an assertion of the read grant. 8 rows drawn from this release's owed-turn change, each run alone: 4 killed by their drawn test, 4 open (known issue) | `mutants` |
 | Routing of the eight units at the layout configuration | every net routed, no router DRC violation | none unrouted, no violation (the dequeue engine from the release 1.3 run and five units from the release 1.2 run, not repeated) | `pnr` |
 | Setup and hold at 2.777 ns and the APB clock, WC and BC corners | 0 ps or more | setup +493 ps (shaper, WC), hold +8 ps (cell buffer, BC) at worst, both from the release 1.2 run, not repeated | `pnr` |
 | Shaper cells at the layout configuration | under 40,000 | 37,264 entering the floorplan, 39,679 after layout (release 1.2 run, not repeated) | `pnr` |
 | Routed netlist equal to its RTL, with every unknown value held to the RTL | proven for every unit | 8 of 8 (one from the release 1.3 run and five from the release 1.2 run, not repeated) | `pnr` |
 | Full-size synthesized netlist in the top-level testbench, from unknown state | passes one top-level test | `top_smoke_1` passes (331 s with other runs loading the machine, peak 1.8 GB) | `gate` (`GATE_TEST`) |
 | Full-size synthesized top leaves reset from unknown state | every control output known | every output but `m_axis_tdata` at its reset value while its reset is asserted (83 core and 9 APB edges), and known on every edge after the reset synchronizers (8,299 core and 2,249 APB edges), 10 of 10 output groups | `gate-reset` |
-| RTL lines and branches under Verilator | 90% each | 99.2% and 97.9% | `coverage` |
+| RTL lines and branches under Verilator | 90% each | 99.2% and 98.1% | `coverage` |
 | Cover points of the test plan | every point hit | 83 of 83 in the same run | `coverage` |
 
 `make pnr` laid out the scheduler and the register unit from the release 1.4
