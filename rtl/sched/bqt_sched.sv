@@ -58,61 +58,64 @@ module bqt_sched
   // Internal signals
   // ==========================================================================
 
-  logic             [ SVC_QUEUES-1:0][   PRIO_W-1:0] prio_map;
-  logic             [  CFG.ports-1:0][   SITE_W-1:0] port_first;
-  logic             [  CFG.ports-1:0][   SITE_W-1:0] port_last;
-  logic             [  CFG.ports-1:0][NUM_PRIOS-1:0] port_others;
-  logic             [  CFG.ports-1:0][NUM_PRIOS-1:0] port_held_keep;
-  logic             [  CFG.ports-1:0][NUM_PRIOS-1:0] port_held_clear;
-  logic                                              held_site_ok;
-  logic                                              held_service_ok;
-  logic             [  CFG.sites-1:0][NUM_PRIOS-1:0] site_work;
-  logic             [  CFG.sites-1:0]                site_frames;
+  logic             [  SVC_QUEUES-1:0][   PRIO_W-1:0] prio_map;
+  logic             [   CFG.ports-1:0][   SITE_W-1:0] port_first;
+  logic             [   CFG.ports-1:0][   SITE_W-1:0] port_last;
+  logic             [   CFG.ports-1:0][NUM_PRIOS-1:0] port_others;
+  logic             [   CFG.ports-1:0][NUM_PRIOS-1:0] port_held_keep;
+  logic             [   CFG.ports-1:0][NUM_PRIOS-1:0] port_held_clear;
+  logic                                               held_site_ok;
+  logic                                               held_service_ok;
+  logic             [   CFG.sites-1:0][NUM_PRIOS-1:0] site_work;
+  logic             [   CFG.sites-1:0]                site_frames;
+  logic             [   CFG.sites-1:0][NUM_PRIOS-1:0] site_owed_work;
+  logic             [CFG.services-1:0]                service_owed;
 
-  port_dec_t                                         port_dec;
-  site_dec_t                                         site_dec;
-  service_dec_t                                      service_dec;
-  queue_dec_t                                        queue_dec;
-  logic             [  CFG.ports-1:0][NUM_PRIOS-1:0] queue_select;
+  port_dec_t                                          port_dec;
+  site_dec_t                                          site_dec;
+  service_dec_t                                       service_dec;
+  queue_dec_t                                         queue_dec;
+  logic             [   CFG.ports-1:0][NUM_PRIOS-1:0] queue_select;
 
-  logic                                              site_read;
-  logic             [     SITE_W-1:0]                site_read_index;
-  site_cfg_t                                         site_cfg;
-  site_state_t                                       site_state;
-  logic                                              service_read;
-  logic             [  SERVICE_W-1:0]                service_read_index;
-  service_cfg_t                                      service_cfg;
-  service_state_t                                    service_state;
+  logic                                               site_read;
+  logic             [      SITE_W-1:0]                site_read_index;
+  site_cfg_t                                          site_cfg;
+  site_state_t                                        site_state;
+  logic                                               service_read;
+  logic             [   SERVICE_W-1:0]                service_read_index;
+  service_cfg_t                                       service_cfg;
+  service_state_t                                     service_state;
 
-  logic                                              parent_read;
-  logic             [  SERVICE_W-1:0]                parent_read_addr;
-  logic             [     SITE_W-1:0]                parent_rdata;
-  logic             [     WORD_W-1:0]                sweep_addr;
-  logic                                              sweep_stall;
-  logic             [      LANES-1:0][   SITE_W-1:0] sweep_rdata;
+  logic                                               parent_read;
+  logic             [   SERVICE_W-1:0]                parent_read_addr;
+  logic             [      SITE_W-1:0]                parent_rdata;
+  logic             [      WORD_W-1:0]                sweep_addr;
+  logic                                               sweep_stall;
+  logic             [       LANES-1:0][   SITE_W-1:0] sweep_rdata;
 
-  logic             [  NUM_PRIOS-1:0]                others_work;
-  logic                                              others_any;
-  logic             [POP_HISTORY-1:0]                recent_pop_valid;
-  logic             [POP_HISTORY-1:0][SERVICE_W-1:0] recent_pop_service;
+  logic             [   NUM_PRIOS-1:0]                others_work;
+  logic                                               others_any;
+  logic             [   NUM_PRIOS-1:0]                others_owed_work;
+  logic             [ POP_HISTORY-1:0]                recent_pop_valid;
+  logic             [ POP_HISTORY-1:0][SERVICE_W-1:0] recent_pop_service;
 
-  logic                                              issue_valid;
-  logic             [     PORT_W-1:0]                issue_port;
-  logic             [     PRIO_W-1:0]                issue_prio;
-  logic             [      LEN_W-1:0]                issue_length;
-  logic                                              vmiss;
-  site_rewrite_t                                     site_rewrite;
-  logic                                              site_state_we;
-  logic             [     SITE_W-1:0]                site_state_addr;
-  site_state_t                                       site_state_wdata;
-  logic                                              service_state_we;
-  logic             [  SERVICE_W-1:0]                service_state_addr;
-  service_state_t                                    service_state_wdata;
-  service_state_t                                    service_state_wmask;
-  site_ptr_update_t                                  site_ptr_update;
-  service_turn_t                                     service_turn;
-  logic                                              done_valid;
-  logic             [     PORT_W-1:0]                done_port;
+  logic                                               issue_valid;
+  logic             [      PORT_W-1:0]                issue_port;
+  logic             [      PRIO_W-1:0]                issue_prio;
+  logic             [       LEN_W-1:0]                issue_length;
+  logic                                               vmiss;
+  site_rewrite_t                                      site_rewrite;
+  logic                                               site_state_we;
+  logic             [      SITE_W-1:0]                site_state_addr;
+  site_state_t                                        site_state_wdata;
+  logic                                               service_state_we;
+  logic             [   SERVICE_W-1:0]                service_state_addr;
+  service_state_t                                     service_state_wdata;
+  service_state_t                                     service_state_wmask;
+  site_ptr_update_t                                   site_ptr_update;
+  service_turn_t                                      service_turn;
+  logic                                               done_valid;
+  logic             [      PORT_W-1:0]                done_port;
 
   // ==========================================================================
   // Registers and tables
@@ -168,6 +171,7 @@ module bqt_sched
       .init_done           (init_done),
       .nonempty            (nonempty),
       .service_pir_ok      (service_pir_ok),
+      .service_owed        (service_owed),
       .site_pir_ok         (site_pir_ok),
       .prio_map            (prio_map),
       .port_first          (port_first),
@@ -186,6 +190,7 @@ module bqt_sched
       .site_rewrite        (site_rewrite),
       .site_work           (site_work),
       .site_frames         (site_frames),
+      .site_owed_work      (site_owed_work),
       .port_others         (port_others),
       .port_held_keep      (port_held_keep),
       .port_held_clear     (port_held_clear),
@@ -235,6 +240,7 @@ module bqt_sched
       .pfc_pause      (pfc_pause),
       .site_work      (site_work),
       .site_frames    (site_frames),
+      .site_owed_work (site_owed_work),
       .site_cir_ok    (site_cir_ok),
       .site_pir_ok    (site_pir_ok),
       .ptr_update     (site_ptr_update),
@@ -260,8 +266,10 @@ module bqt_sched
       .service_read      (service_read),
       .service_read_index(service_read_index),
       .service_dec       (service_dec),
+      .service_owed      (service_owed),
       .others_work       (others_work),
-      .others_any        (others_any)
+      .others_any        (others_any),
+      .others_owed_work  (others_owed_work)
   );
 
   // The head lookup leaves straight from the V2 search rather than from a
@@ -304,6 +312,7 @@ module bqt_sched
       .pfc_pause          (pfc_pause),
       .others_work        (others_work),
       .others_any         (others_any),
+      .others_owed_work   (others_owed_work),
       .service_pir_ok     (service_pir_ok),
       .prio_map           (prio_map),
       .pop_req            (pop_req),

@@ -20,6 +20,7 @@ module bqt_sched_commit
     input logic       [   CFG.ports-1:0][NUM_PRIOS-1:0] pfc_pause,
     input logic       [   NUM_PRIOS-1:0]                others_work,
     input logic                                         others_any,
+    input logic       [   NUM_PRIOS-1:0]                others_owed_work,
     input logic       [CFG.services-1:0]                service_pir_ok,
     input logic       [  SVC_QUEUES-1:0][   PRIO_W-1:0] prio_map,
 
@@ -120,6 +121,7 @@ module bqt_sched_commit
     site_rewrite.work          = others_work;
     site_rewrite.service_only  = '0;
     site_rewrite.frames        = others_any || (queue_dec.service_found && queues_after != '0);
+    site_rewrite.owed_work     = others_owed_work;
     if (queue_dec.service_found) begin
       if (pir_ok_padded[VIDX_W'(queue_dec.service)]) begin
         site_rewrite.work = others_work | service_work;
@@ -139,6 +141,7 @@ module bqt_sched_commit
     logic [SITE_W-1:0]    site;
     logic                 site_committed;
     logic                 site_out_of_turn;
+    logic                 site_owed_visit;
     logic                 site_skip;
     logic                 site_charge;
     logic                 site_empty;
@@ -183,6 +186,7 @@ module bqt_sched_commit
     c1_dec.site              = queue_dec.site;
     c1_dec.site_committed    = queue_dec.site_committed;
     c1_dec.site_out_of_turn  = queue_dec.site_out_of_turn;
+    c1_dec.site_owed_visit   = queue_dec.site_owed_visit;
     c1_dec.site_skip         = queue_dec.valid && queue_dec.site_skip;
     c1_dec.site_charge       = commit && !queue_dec.site_committed;
     c1_dec.site_empty        = service_empty && !others_any;
@@ -264,9 +268,12 @@ module bqt_sched_commit
   logic [SERVICE_W-1:0] service_committed_ptr;
   logic [SERVICE_W-1:0] service_excess_ptr;
 
+  // A visit for owed services takes its frames from the site's deficit but
+  // ends no turn of the site unless the site empties, so the site's share of
+  // its port stays that of its quantum.
   always_comb begin
     site_turn_end = c2_dec.site_skip ||
-        (c2_dec.site_charge && !deficit_positive(c2_dec.site_deficit)) ||
+        (c2_dec.site_charge && !c2_dec.site_owed_visit && !deficit_positive(c2_dec.site_deficit)) ||
         (c2_dec.commit && c2_dec.site_empty);
     site_deficit = site_turn_end ? deficit_next_turn(c2_dec.site_deficit, c2_dec.site_cfg.quantum) :
         c2_dec.site_deficit;
@@ -343,6 +350,7 @@ module bqt_sched_commit
     site_ptr_update.turn_end      = site_turn_end;
     site_ptr_update.out_of_turn   = c2_dec.site_out_of_turn;
     site_ptr_update.empty         = c2_dec.commit && c2_dec.site_empty;
+    site_ptr_update.credit        = deficit_positive(site_deficit);
 
     service_turn.pass             = c2_dec.valid && c2_dec.alive && !c2_dec.service_out_of_turn &&
         (c2_dec.service_skip || c2_dec.service_charge);

@@ -20,6 +20,7 @@ module bqt_sched_elig
     // Queue and shaper state
     input logic [cfg_queues(CFG)-1:0]             nonempty,
     input logic [   CFG.services-1:0]             service_pir_ok,
+    input logic [   CFG.services-1:0]             service_owed,
     input logic [      CFG.sites-1:0]             site_pir_ok,
     input logic [     SVC_QUEUES-1:0][PRIO_W-1:0] prio_map,
     input logic [      CFG.ports-1:0][SITE_W-1:0] port_first,
@@ -46,6 +47,7 @@ module bqt_sched_elig
     // Bitmaps, with the site of the last commit held apart from its port
     output logic [CFG.sites-1:0][NUM_PRIOS-1:0] site_work,
     output logic [CFG.sites-1:0]                site_frames,
+    output logic [CFG.sites-1:0][NUM_PRIOS-1:0] site_owed_work,
     output logic [CFG.ports-1:0][NUM_PRIOS-1:0] port_others,
     output logic [CFG.ports-1:0][NUM_PRIOS-1:0] port_held_keep,
     output logic [CFG.ports-1:0][NUM_PRIOS-1:0] port_held_clear,
@@ -64,10 +66,12 @@ module bqt_sched_elig
   // The sweep index holds a word and a lane, because the services fill whole
   // words of LANES
   logic [2**SWEEP_INDEX_W-1:0]                 sweep_pir_ok;
+  logic [2**SWEEP_INDEX_W-1:0]                 sweep_owed;
   logic [2**SWEEP_INDEX_W-1:0][SVC_QUEUES-1:0] sweep_nonempty;
   logic [       2**VIDX_W-1:0]                 pir_ok_padded;
 
   assign sweep_pir_ok   = (2 ** SWEEP_INDEX_W)'(service_pir_ok);
+  assign sweep_owed     = (2 ** SWEEP_INDEX_W)'(service_owed);
   assign sweep_nonempty = (2 ** SWEEP_INDEX_W * SVC_QUEUES)'(nonempty);
   assign pir_ok_padded  = (2 ** VIDX_W)'(service_pir_ok);
 
@@ -104,8 +108,12 @@ module bqt_sched_elig
   logic [    LANES-1:0][NUM_PRIOS-1:0] lane_work_q;
   logic [    LANES-1:0]                lane_frames_d;
   logic [    LANES-1:0]                lane_frames_q;
+  logic [    LANES-1:0][NUM_PRIOS-1:0] lane_owed_d;
+  logic [    LANES-1:0][NUM_PRIOS-1:0] lane_owed_q;
   logic                                commit_stage_valid_q;
   logic [SERVICE_W-1:0]                commit_stage_service_q;
+  logic                                commit_stage_valid_qq;
+  logic [SERVICE_W-1:0]                commit_stage_service_qq;
 
   assign sweep_addr = sweep_word;
 
@@ -119,7 +127,9 @@ module bqt_sched_elig
   // The queue and shaper bits of a service lag its commit by two cycles, and
   // a sweep lane lands one cycle after it is read. The sweep therefore leaves
   // out the service of a decision in Q, C1 and C2, which the commit rewrite
-  // covers, instead of setting its site from stale bits.
+  // covers, instead of setting its site from stale bits. The owed turns of a
+  // service change one cycle later still, so its owed work is left out in C3
+  // as well.
   always_comb begin
     for (int unsigned i = 0; i < LANES; i++) begin
       // The bits above the sweep index are zero
@@ -127,28 +137,37 @@ module bqt_sched_elig
       int unsigned service;
       /* verilator lint_on UNUSEDSIGNAL */
       logic        served;
+      logic        marking;
       service = 32'(sweep_word) * LANES + i;
       served = in_decision(SERVICE_W'(service));
+      marking = commit_stage_valid_qq && commit_stage_service_qq == SERVICE_W'(service);
       lane_work_d[i] = (sweep_pir_ok[SWEEP_INDEX_W'(service)] && !served) ?
           queues_to_prios(sweep_nonempty[SWEEP_INDEX_W'(service)], prio_map) : '0;
       lane_frames_d[i] = !served && sweep_nonempty[SWEEP_INDEX_W'(service)] != '0;
+      lane_owed_d[i] = (sweep_owed[SWEEP_INDEX_W'(service)] && !marking) ? lane_work_d[i] : '0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sweep_word             <= '0;
-      sweep_valid            <= 1'b0;
-      lane_work_q            <= '0;
-      lane_frames_q          <= '0;
-      commit_stage_valid_q   <= 1'b0;
-      commit_stage_service_q <= '0;
+      sweep_word              <= '0;
+      sweep_valid             <= 1'b0;
+      lane_work_q             <= '0;
+      lane_frames_q           <= '0;
+      lane_owed_q             <= '0;
+      commit_stage_valid_q    <= 1'b0;
+      commit_stage_service_q  <= '0;
+      commit_stage_valid_qq   <= 1'b0;
+      commit_stage_service_qq <= '0;
     end else begin
-      sweep_valid            <= init_done && !sweep_stall;
-      lane_work_q            <= lane_work_d;
-      lane_frames_q          <= lane_frames_d;
-      commit_stage_valid_q   <= commit_stage_valid;
-      commit_stage_service_q <= commit_stage_service;
+      sweep_valid             <= init_done && !sweep_stall;
+      lane_work_q             <= lane_work_d;
+      lane_frames_q           <= lane_frames_d;
+      lane_owed_q             <= lane_owed_d;
+      commit_stage_valid_q    <= commit_stage_valid;
+      commit_stage_service_q  <= commit_stage_service;
+      commit_stage_valid_qq   <= commit_stage_valid_q;
+      commit_stage_service_qq <= commit_stage_service_q;
       if (init_done && !sweep_stall) begin
         sweep_word <= (32'(sweep_word) == WORDS - 1) ? '0 : sweep_word + 1'b1;
       end
@@ -161,6 +180,7 @@ module bqt_sched_elig
 
   logic [CFG.sites-1:0][NUM_PRIOS-1:0] sets;
   logic [CFG.sites-1:0]                frame_sets;
+  logic [CFG.sites-1:0][NUM_PRIOS-1:0] owed_sets;
   logic                                enq_served;
 
   // An enqueue to a service in Q, C1 or C2 would set its site from the
@@ -175,10 +195,12 @@ module bqt_sched_elig
     for (int unsigned s = 0; s < CFG.sites; s++) begin
       sets[s]       = '0;
       frame_sets[s] = 1'b0;
+      owed_sets[s]  = '0;
       for (int unsigned i = 0; i < LANES; i++) begin
         if (sweep_valid && sweep_rdata[i] == SITE_W'(s)) begin
           sets[s] |= lane_work_q[i];
           frame_sets[s] |= lane_frames_q[i];
+          owed_sets[s] |= lane_owed_q[i];
         end
       end
       if (enq_valid && !enq_served && parent_rdata == SITE_W'(s)) begin
@@ -316,6 +338,27 @@ module bqt_sched_elig
       site_frames <= '0;
     end else begin
       site_frames <= site_frames_next;
+    end
+  end
+
+  // Work of the services that are owed a turn and conform, for the visits of
+  // section 6.3. Only the sweep sets it. The commit rewrites its site from the
+  // other services, and the sweep brings the served service back.
+  logic [CFG.sites-1:0][NUM_PRIOS-1:0] site_owed_work_next;
+
+  always_comb begin
+    for (int unsigned s = 0; s < CFG.sites; s++) begin
+      site_owed_work_next[s] = owed_sets[s] |
+          ((site_rewrite.valid && site_rewrite.site == SITE_W'(s)) ? site_rewrite.owed_work :
+                                                                     site_owed_work[s]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      site_owed_work <= '0;
+    end else begin
+      site_owed_work <= site_owed_work_next;
     end
   end
 

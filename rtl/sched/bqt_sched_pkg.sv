@@ -98,6 +98,7 @@ package bqt_sched_pkg;
     logic [SITE_W-1:0]    site;
     logic                 committed;
     logic                 out_of_turn;
+    logic                 owed_visit;
   } site_dec_t;
 
   // Service picked, present in Q
@@ -110,6 +111,7 @@ package bqt_sched_pkg;
     logic [SITE_W-1:0]     site;
     logic                  site_committed;
     logic                  site_out_of_turn;
+    logic                  site_owed_visit;
     logic                  site_skip;
     site_cfg_t             site_cfg;
     site_state_t           site_state;
@@ -130,6 +132,7 @@ package bqt_sched_pkg;
     logic [SITE_W-1:0]     site;
     logic                  site_committed;
     logic                  site_out_of_turn;
+    logic                  site_owed_visit;
     logic                  site_skip;
     site_cfg_t             site_cfg;
     site_state_t           site_state;
@@ -167,6 +170,7 @@ package bqt_sched_pkg;
     logic              turn_end;
     logic              out_of_turn;
     logic              empty;
+    logic              credit;
   } site_ptr_update_t;
 
   // Service turns at commit. The excess pointer of the site passes over the
@@ -191,6 +195,7 @@ package bqt_sched_pkg;
     logic [SERVICE_W-1:0] service;
     logic [NUM_PRIOS-1:0] service_only;
     logic                 frames;
+    logic [NUM_PRIOS-1:0] owed_work;
   } site_rewrite_t;
 
   // ==========================================================================

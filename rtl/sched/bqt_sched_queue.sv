@@ -125,6 +125,7 @@ module bqt_sched_queue
       queue_dec.site <= service_dec.site;
       queue_dec.site_committed <= service_dec.site_committed;
       queue_dec.site_out_of_turn <= service_dec.site_out_of_turn;
+      queue_dec.site_owed_visit <= service_dec.site_owed_visit;
       queue_dec.site_skip <= service_dec.site_skip;
       queue_dec.site_cfg <= service_dec.site_cfg;
       queue_dec.site_state <= service_dec.site_state;

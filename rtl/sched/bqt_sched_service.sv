@@ -32,9 +32,13 @@ module bqt_sched_service
     output logic         [SERVICE_W-1:0] service_read_index,
     output service_dec_t                 service_dec,
 
+    // Services owed a turn, for the site bitmaps
+    output logic [CFG.services-1:0] service_owed,
+
     // Work of the other services of the site, in C1
     output logic [NUM_PRIOS-1:0] others_work,
-    output logic                 others_any
+    output logic                 others_any,
+    output logic [NUM_PRIOS-1:0] others_owed_work
 );
 
   localparam int unsigned PIDX_W = index_width(CFG.ports);
@@ -85,6 +89,8 @@ module bqt_sched_service
       .conforms   (service_pir_ok),
       .waiting    (waiting)
   );
+
+  assign service_owed = waiting;
 
   // ==========================================================================
   // V1 eligible services of the site
@@ -181,6 +187,7 @@ module bqt_sched_service
   logic                  excess_found;
   logic [ SERVICE_W-1:0] excess_index;
   logic                  v1_site;
+  logic                  pick_committed;
   logic [SVC_QUEUES-1:0] committed_queues;
   logic [SVC_QUEUES-1:0] waiting_queues;
   logic [SVC_QUEUES-1:0] excess_queues;
@@ -212,11 +219,13 @@ module bqt_sched_service
   );
 
   // A waiting service that is also the first from the pointer takes its turn
-  // there, so only a pick past it is out of turn.
-  assign out_of_turn        = !committed_found && waiting_found && waiting_index != excess_index;
+  // there, so only a pick past it is out of turn. A site visited for its owed
+  // services serves only those.
+  assign pick_committed     = committed_found && !v1_dec.owed_visit;
+  assign out_of_turn        = !pick_committed && waiting_found && waiting_index != excess_index;
   assign v1_site            = v1_dec.valid && v1_dec.found;
-  assign service_read       = v1_site && excess_found;
-  assign service_read_index = committed_found ? committed_index :
+  assign service_read       = v1_site && (v1_dec.owed_visit ? waiting_found : excess_found);
+  assign service_read_index = pick_committed ? committed_index :
       (waiting_found ? waiting_index : excess_index);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -231,15 +240,16 @@ module bqt_sched_service
       service_dec.site           <= v1_dec.site;
       service_dec.site_committed <= v1_dec.committed;
       service_dec.site_out_of_turn <= v1_dec.out_of_turn;
+      service_dec.site_owed_visit <= v1_dec.owed_visit;
       service_dec.site_skip      <= v1_skip;
       service_dec.site_cfg       <= v1_cfg;
       service_dec.site_state     <= v1_state;
       service_dec.found          <= service_read;
       service_dec.service        <= service_read_index;
-      service_dec.committed      <= committed_found;
+      service_dec.committed      <= pick_committed;
       service_dec.out_of_turn    <= out_of_turn;
-      service_dec.miss           <= v1_site && !v1_skip && !excess_found;
-      service_dec.queues         <= committed_found ? committed_queues :
+      service_dec.miss           <= v1_site && !v1_skip && !service_read;
+      service_dec.queues         <= pick_committed ? committed_queues :
           (waiting_found ? waiting_queues : excess_queues);
     end
   end
@@ -249,9 +259,12 @@ module bqt_sched_service
   // ==========================================================================
 
   logic [CFG.services-1:0][SVC_QUEUES-1:0] member_queues;
+  logic [CFG.services-1:0][SVC_QUEUES-1:0] member_owed_queues;
   logic [CFG.services-1:0]                 member_any;
   logic [      GROUPS-1:0][SVC_QUEUES-1:0] group_queues_d;
   logic [      GROUPS-1:0][SVC_QUEUES-1:0] group_queues_q;
+  logic [      GROUPS-1:0][SVC_QUEUES-1:0] group_owed_d;
+  logic [      GROUPS-1:0][SVC_QUEUES-1:0] group_owed_q;
   logic [      GROUPS-1:0]                 group_any_d;
   logic [      GROUPS-1:0]                 group_any_q;
 
@@ -264,12 +277,15 @@ module bqt_sched_service
           !(service_dec.found && service_dec.service == SERVICE_W'(v));
       queues = nonempty[v*SVC_QUEUES+:SVC_QUEUES];
       member_queues[v] = (member && service_pir_ok[v]) ? queues : '0;
+      member_owed_queues[v] = waiting[v] ? member_queues[v] : '0;
       member_any[v] = member && queues != '0;
     end
     group_queues_d = '0;
+    group_owed_d   = '0;
     group_any_d    = '0;
     for (int unsigned v = 0; v < CFG.services; v++) begin
       group_queues_d[v/GROUP] |= member_queues[v];
+      group_owed_d[v/GROUP] |= member_owed_queues[v];
       group_any_d[v/GROUP] |= member_any[v];
     end
   end
@@ -277,9 +293,11 @@ module bqt_sched_service
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_queues_q <= '0;
+      group_owed_q   <= '0;
       group_any_q    <= '0;
     end else begin
       group_queues_q <= group_queues_d;
+      group_owed_q   <= group_owed_d;
       group_any_q    <= group_any_d;
     end
   end
@@ -289,14 +307,18 @@ module bqt_sched_service
   // ==========================================================================
 
   logic [SVC_QUEUES-1:0] others_queues;
+  logic [SVC_QUEUES-1:0] others_owed_queues;
 
   always_comb begin
-    others_queues = '0;
+    others_queues      = '0;
+    others_owed_queues = '0;
     for (int unsigned g = 0; g < GROUPS; g++) begin
       others_queues |= group_queues_q[g];
+      others_owed_queues |= group_owed_q[g];
     end
-    others_work = queues_to_prios(others_queues, prio_map);
-    others_any  = group_any_q != '0;
+    others_work      = queues_to_prios(others_queues, prio_map);
+    others_owed_work = queues_to_prios(others_owed_queues, prio_map);
+    others_any       = group_any_q != '0;
   end
 
   // ==========================================================================
@@ -319,7 +341,7 @@ module bqt_sched_service
     waiting_q <= waiting;
   end
 
-  assign picked_queues = committed_found ? committed_queues :
+  assign picked_queues = pick_committed ? committed_queues :
       (waiting_found ? waiting_queues : excess_queues);
 
   bqt_sched_service_out_of_turn_waiting :
@@ -332,6 +354,16 @@ module bqt_sched_service
                    service_read |-> picked_queues ==
                    nonempty_q[32'(service_read_index)*SVC_QUEUES+:SVC_QUEUES])
   else $error("queue vector of the picked service is not its own");
+
+  bqt_sched_service_visit_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   site_valid && site_dec.owed_visit |-> !skip)
+  else $error("site visited for its owed services without credit");
+
+  bqt_sched_service_visit_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   service_read && v1_dec.owed_visit |-> waiting_q[VIDX_W'(service_read_index)])
+  else $error("site visited for a service that is not owed a turn");
 
   bqt_sched_service_cov_out_of_turn :
   cover property (@(posedge clk) disable iff (!rst_n) service_read && out_of_turn);

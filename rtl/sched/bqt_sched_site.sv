@@ -21,6 +21,7 @@ module bqt_sched_site
     // Eligibility
     input logic [CFG.sites-1:0][NUM_PRIOS-1:0] site_work,
     input logic [CFG.sites-1:0]                site_frames,
+    input logic [CFG.sites-1:0][NUM_PRIOS-1:0] site_owed_work,
     input logic [CFG.sites-1:0]                site_cir_ok,
     input logic [CFG.sites-1:0]                site_pir_ok,
 
@@ -121,6 +122,19 @@ module bqt_sched_site
       .waiting    (waiting)
   );
 
+  // Sites whose deficit is positive, copied from the site table's writes. A
+  // site is visited for its owed services only while it has credit, so such
+  // visits never take more than the site's share of its port.
+  logic [CFG.sites-1:0] credit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit <= '1;
+    end else if (ptr_update.valid) begin
+      credit[SIDX_W'(ptr_update.site)] <= ptr_update.credit;
+    end
+  end
+
   // ==========================================================================
   // S1 eligible sites of the port
   // ==========================================================================
@@ -131,6 +145,7 @@ module bqt_sched_site
   logic [NUM_PRIOS-1:0] mask;
   logic [CFG.sites-1:0] eligible;
   logic [CFG.sites-1:0] committed;
+  logic [CFG.sites-1:0] ahead;
 
   always_comb begin
     port_index = PIDX_W'(port_dec.port);
@@ -141,6 +156,7 @@ module bqt_sched_site
       searched[s] = port_dec.valid && SITE_W'(s) >= first && SITE_W'(s) <= last;
       eligible[s] = SITE_W'(s) >= first && SITE_W'(s) <= last && site_pir_ok[s] &&
           (site_work[s] & mask) != '0;
+      ahead[s] = waiting[s] || (credit[s] && (site_owed_work[s] & mask) != '0);
     end
     committed = eligible & site_cir_ok;
   end
@@ -171,10 +187,11 @@ module bqt_sched_site
   logic [SITE_W-1:0] waiting_index;
   logic              excess_found;
   logic [SITE_W-1:0] excess_index;
+  logic              waiting_owed;
 
-  // The site pick carries no data
+  // The pick carries each site's own owed turn, which tells a site that is
+  // owed a turn from one that is visited for its services
   logic              unused_committed_data;
-  logic              unused_waiting_data;
   logic              unused_excess_data;
 
   bqt_sched_pick #(
@@ -186,10 +203,10 @@ module bqt_sched_site
       .rst_n          (rst_n),
       .committed      (committed),
       .eligible       (eligible),
-      .waiting        (waiting),
+      .waiting        (ahead),
       .committed_ptr  (committed_padded[port_index]),
       .excess_ptr     (excess_padded[port_index]),
-      .data           ('0),
+      .data           (waiting),
       .committed_found(committed_found),
       .committed_index(committed_index),
       .waiting_found  (waiting_found),
@@ -197,15 +214,18 @@ module bqt_sched_site
       .excess_found   (excess_found),
       .excess_index   (excess_index),
       .committed_data (unused_committed_data),
-      .waiting_data   (unused_waiting_data),
+      .waiting_data   (waiting_owed),
       .excess_data    (unused_excess_data)
   );
 
   // A waiting site that is also the first from the pointer takes its turn
-  // there, so only a pick past it is out of turn.
+  // there, so only a pick past it is out of turn. A site out of turn that is
+  // not owed a turn itself is visited for its owed services only.
   logic out_of_turn;
+  logic owed_visit;
 
   assign out_of_turn     = !committed_found && waiting_found && waiting_index != excess_index;
+  assign owed_visit      = out_of_turn && !waiting_owed;
   assign site_read       = s1_dec.valid && excess_found;
   assign site_read_index = committed_found ? committed_index :
       (waiting_found ? waiting_index : excess_index);
@@ -222,6 +242,7 @@ module bqt_sched_site
       site_dec.site           <= site_read_index;
       site_dec.committed      <= committed_found;
       site_dec.out_of_turn    <= out_of_turn;
+      site_dec.owed_visit     <= owed_visit;
     end
   end
 
@@ -233,11 +254,13 @@ module bqt_sched_site
   logic [   SITE_W-1:0] first_q;
   logic [   SITE_W-1:0] last_q;
   logic [CFG.sites-1:0] waiting_q;
+  logic [CFG.sites-1:0] ahead_q;
 
   always_ff @(posedge clk) begin
     first_q   <= first;
     last_q    <= last;
     waiting_q <= waiting;
+    ahead_q   <= ahead;
   end
 
   bqt_sched_site_in_port_range :
@@ -247,8 +270,16 @@ module bqt_sched_site
 
   bqt_sched_site_out_of_turn_waiting :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   site_read && out_of_turn |-> waiting_q[SIDX_W'(site_read_index)])
+                   site_read && out_of_turn |-> ahead_q[SIDX_W'(site_read_index)])
   else $error("site served out of turn without waiting");
+
+  bqt_sched_site_visit_not_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   site_read && out_of_turn |-> owed_visit == !waiting_q[SIDX_W'(site_read_index)])
+  else $error("owed visit flag differs from the site's own owed turn");
+
+  bqt_sched_site_cov_owed_visit :
+  cover property (@(posedge clk) disable iff (!rst_n) site_read && owed_visit);
 
   bqt_sched_site_cov_out_of_turn :
   cover property (@(posedge clk) disable iff (!rst_n) site_read && out_of_turn);
