@@ -941,7 +941,7 @@ The global window is at 0x0_0000, as listed in the following table.
    * - 0x0000
      - ID
      - RO
-     - 0x4251_5414
+     - 0x4251_5415
      - Block identifier and revision
    * - 0x0004
      - STATUS

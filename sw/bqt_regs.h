@@ -64,7 +64,7 @@
  * ========================================================================== */
 
 #define BQT_ID                        (BQT_WIN_REGS + 0x0000u)
-#define BQT_ID_VALUE                  0x42515414u
+#define BQT_ID_VALUE                  0x42515415u
 #define BQT_ID_BLOCK_SHIFT            8u
 #define BQT_ID_BLOCK_MASK             0xFFFFFF00u
 #define BQT_ID_BLOCK_VALUE            0x00425154u

@@ -32,7 +32,7 @@ module bqt_gate_reset_tb;
   localparam logic [CSR_ADDR_W-1:0] ADDR_STATUS     = 'h0004;
   localparam logic [CSR_ADDR_W-1:0] ADDR_SCRATCH    = 'h0008;
   localparam logic [CSR_ADDR_W-1:0] ADDR_FREE_CELLS = 'h000C;
-  localparam logic [CSR_DATA_W-1:0] ID_VALUE        = 32'h4251_5414;
+  localparam logic [CSR_DATA_W-1:0] ID_VALUE        = 32'h4251_5415;
   localparam logic [CSR_DATA_W-1:0] SCRATCH_VALUE   = 32'hA5C3_0F96;
 
   // Every checked output resets to zero

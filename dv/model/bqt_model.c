@@ -678,7 +678,7 @@ static regdesc_t pair_reg(int kind, int pair)
 
 static regdesc_t decode_regs(uint32_t off)
 {
-  if (off == 0x0000) return ro(0x42515414u);
+  if (off == 0x0000) return ro(0x42515415u);
   if (off == 0x0004) return kind_only(REG_RO_ANY);
   if (off == 0x0008) return rw(&cfg.scratch, 0xFFFFFFFFu);
   if (off == 0x000C) {

@@ -220,7 +220,7 @@ task automatic test_reset_domains();
   // APB reset with a core write in flight
   earlier = egress_beats_total();
   apb_reset_in_flight(ADM_QCFG + 4 * 8001, 1 | (4 << 1), 6, data, error);
-  if (error || data != 'h4251_5414) begin
+  if (error || data != 'h4251_5415) begin
     tb_error($sformatf("first access after the APB reset: ID %08h, pslverr %0d", data, error));
   end
   reg_peek(ADM_QCFG + 4 * 8001, data);
@@ -258,7 +258,7 @@ task automatic test_reset_domains();
       apb_access(1'b0, REG_STATUS, 0, data, error, timed_out);
       if (error || data[0] !== 1'b0) tb_error($sformatf("STATUS %08h while the core is in reset", data));
       apb_access(1'b0, REG_ID, 0, data, error, timed_out);
-      if (error || data != 'h4251_5414) tb_error("ID not readable while the core is in reset");
+      if (error || data != 'h4251_5415) tb_error("ID not readable while the core is in reset");
       apb_access(1'b0, REG_SCRATCH, 0, data, error, timed_out);
       if (error || data != 'h2468_ACE0) tb_error($sformatf("SCRATCH %08h while the core is in reset", data));
       apb_access(1'b0, ADM_SHARED_LIM, 0, data, error, timed_out);

@@ -395,7 +395,7 @@ package bqt_pkg;
   localparam logic [15:0] REG_FREE_CELLS  = 16'h000C;
   localparam logic [15:0] REG_DROP_BASE   = 16'h0100;
   localparam logic [15:0] REG_PSTAT_BASE  = 16'h0200;
-  localparam logic [31:0] BQT_ID_VALUE    = 32'h4251_5414;
+  localparam logic [31:0] BQT_ID_VALUE    = 32'h4251_5415;
 
   // Admission window
   localparam logic [15:0] ADM_LOSSLESS    = 16'h0000;
