@@ -642,12 +642,30 @@ fewer without being served. A child that becomes empty is owed no turn. A
 child that is owed a turn and is the first eligible child from the pointer
 takes its turn at the pointer, which leaves its owed turns unchanged.
 
+A service's owed turns also act while other sites hold its port's pointer. A
+site that is not owed a turn itself is visited ahead of the port's pointer,
+in the same order as the sites that are owed a turn, when one of its services
+that is owed a turn is eligible and the site's deficit is positive. A visit
+serves only the site's eligible services that are owed a turn, taken from the
+site's pointer as above, each in its excess state. The frame is taken from
+the site's deficit as well, but a visit ends no turn of the site unless the
+site becomes empty, and it leaves the port's pointer and the site's owed
+turns unchanged. A visit that finds no such service serves nothing and is
+counted in VMISS. A service counts for visits at most 70 cycles after it is
+owed a turn, holds a frame and conforms, or after its own last decision if
+that is later, plus one cycle for each access to SERVICE_PARENT in that
+time.
+
 Each pass of the pointer gives a child at most one turn, either at the
 pointer or owed, so the long-run shares of DWRR are unchanged and a child can
-run at most two turns ahead of the pointer. A shaped child that needs less
-than one quantum for each pass of the pointer keeps owed turns in hand. It is
-then served as soon as its PIR bucket allows, and does not lose tokens at its
-burst while the pointer serves its siblings.
+run at most two turns ahead of the pointer. Visits take their frames from
+the site's deficit and need it positive, so they leave each site its
+quantum's share of its port. A shaped service that needs less than one
+quantum for each pass of its site's pointer keeps owed turns in hand. It is
+then served as soon as its PIR bucket allows, whichever site holds the port's
+pointer, and does not lose tokens at its burst while the pointers serve its
+siblings and the other sites. A shaped site that needs less than one quantum
+for each pass of its port's pointer is served in the same way.
 
 Pause does not change a deficit. A queue, service or site that is not
 eligible because its priorities are paused keeps the deficit it holds, the
@@ -857,7 +875,8 @@ FIFOs of its unpaused priorities when v became backlogged are added to B, at
 most K frames (section 6.3).
 
 Each turn that a child is owed (section 6.3) when the interval starts can add
-one turn of that child to the sums. After reset, and after a quantum write
+one turn of that child to the sums, whether it is taken at its parent's turn
+or in a visit of its site. After reset, and after a quantum write
 until the node's next turn ends or the node becomes empty, the deficit the
 node holds (section 6.3) takes the place of Q in the sums for that node. With 16 sites a port, four services a site and
 every quantum and M at 64 bytes, B is 381 + 7 x 15 x 127 = 13,716 bytes.

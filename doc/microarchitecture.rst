@@ -360,6 +360,20 @@ search writes the flags of its children before the decision's commit marks
 them. The counts are seen from *t* + 8, before the next S1 and V1 of the
 port.
 
+A site that is not owed a turn joins its port's waiting candidates in S1
+while its owed work (section 3.2) holds an unpaused priority and its bit of
+``credit`` is set. ``credit`` holds one bit per site, set while the site's
+deficit is positive. C2 writes it with every site state write, from the
+deficit written, and it resets to ones because the reset sweep writes a
+positive deficit. The site pick carries each site's own owed flag as data,
+so a waiting pick out of turn whose flag is clear is a visit for owed
+services (``owed_visit``). V2 of a visit takes only the waiting pick, and
+finds no service when no owed service is eligible, which counts as a miss.
+C2 of a visit takes the frame from the site's deficit, ends the site's turn
+only when the site empties, and writes no port pointer, so no site is marked
+by it. The deficit is positive when the visit is picked, because only
+decisions of the same port write it, and the overdraft is at most one frame.
+
 A site's work for its owed turns is a bitmap of the sites that hold a frame
 in any service. ``bqt_sched_elig`` keeps it beside the work per priority,
 from the same sweeps, enqueues and commit rewrites, but without the
@@ -386,7 +400,10 @@ site work bitmap holds one bit per site and priority, which is set while a
 service whose parent is the site conforms to its PIR and has a non-empty
 queue of that priority under ``prio_map``. The site frame bitmap holds one
 bit per site, which is set while any service of the site holds a frame,
-whatever its conformance. Each port has a work vector per priority, which is
+whatever its conformance. The site owed-work bitmap holds one bit per site
+and priority, which is set while a service of the site that is owed a turn
+(``service_owed``) conforms to its PIR and has a non-empty queue of that
+priority under ``prio_map``. Each port has a work vector per priority, which is
 the OR of the work of the sites from ``port_first`` to ``port_last`` whose
 ``site_pir_ok`` is set.
 
@@ -416,16 +433,20 @@ event.
        table in *t*, and the parents return in *t* + 1. Word *w* holds
        services 16\ *w* to 16\ *w* + 15, and the words are read in order from
        0 to 63 and then from 0 again. For each service, the work bits of its
-       non-empty priorities are set if it conforms, and the frame bit if it
-       holds a frame, all as shown in *t*. A service with a decision in Q,
-       C1 or C2 in *t* is left out.
+       non-empty priorities are set if it conforms, the owed-work bits of
+       the same priorities if it is also owed a turn, and the frame bit if
+       it holds a frame, all as shown in *t*. A service with a decision in
+       Q, C1 or C2 in *t* is left out, and for the owed work also one in
+       C3.
      - From *t* + 2
    * - Commit rewrite
-     - In C1 of a decision that found a site, the site's work and frame
-       bits are replaced by ``site_rewrite``. The work is that of the other
-       services of the site as shown in Q, plus the served service's work
-       after the pop when the service conforms in C1. The frame bit is set
-       when any service of the site holds a frame after the pop. A miss
+     - In C1 of a decision that found a site, the site's work, frame and
+       owed-work bits are replaced by ``site_rewrite``. The work is that of
+       the other services of the site as shown in Q, plus the served
+       service's work after the pop when the service conforms in C1. The
+       frame bit is set when any service of the site holds a frame after the
+       pop. The owed work is that of the other services of the site that are
+       owed a turn and conform in Q, without the served service. A miss
        rewrites the site from all its services.
      - From C2
    * - Conformance correction
@@ -444,6 +465,13 @@ The sets of a cycle are added to a rewrite or a correction of the same site
 in that cycle. A rewrite replaces a correction of the same site in the same
 cycle, which never happens in operation because decisions of one port are
 eight cycles apart.
+
+Enqueues set no owed work. A service that was empty is owed no turn, and a
+new priority of a service that is owed a turn waits for the sweep. The owed turns of the served service change in C3, one cycle after
+its conformance and queues have caught up, so the sweep leaves it out of the
+owed work for one cycle more. The served service is left out of its site's
+owed-work rewrite because its owed turns are not yet known in C1, and the
+sweep restores it within one pass.
 
 Sweeps and enqueues leave out the service of a decision in Q, C1 or C2. Its
 queue and shaper state lag the commit by two cycles (section 1.2 and
@@ -500,6 +528,12 @@ following table.
      - From C4 of the same decision
    * - Any other loss of work
      - At the next commit at the site
+   * - Owed work of the served service
+     - Cleared from C2 of its decision, and set again two cycles after the
+       sweep's next read of the service from C4 on
+   * - Owed work of a service that becomes owed, or conforms again
+     - Two cycles after the sweep's next read of the service, within one
+       pass
    * - Site bitmaps in ``port_others``
      - One cycle later, so the correction reaches ``port_others`` in C5
 
