@@ -35,6 +35,19 @@ module tb_elig;
   localparam int MISS_PERCENT = 10;
   localparam int SIBLING_PERCENT = 50;
 
+  // Owed turns change at random, and more often for the served service in
+  // C2 and C3, where the sweep's exclusion of it is tested
+  localparam int OWED_PERCENT = 50;
+  localparam int OWED_FLIP_PERCENT = 50;
+  localparam int OWED_C2_PERCENT = 25;
+  localparam int OWED_C3_PERCENT = 50;
+
+  // Some decisions take a service of the word that the sweep will read in
+  // their C3, or one with a sibling owed work in the word read in Q. The
+  // rewrite then leaves out the owed work that the sweep sets in C1, so that
+  // only the adding of the sets keeps it.
+  localparam int AIM_PERCENT = 20;
+
   // A bit that a sweep must set may wait one pass, or two when a decision of
   // its service falls on the read. Decisions of a service are kept three
   // wraps apart, so that no two passes in a row lose that service's read.
@@ -60,6 +73,11 @@ module tb_elig;
   localparam int MIN_STALLS = 750;
   localparam int MIN_LOADED_MOVES = 140;
   localparam int MIN_LAG_CHECKS = 450;
+  localparam int MIN_OWED_SWEEP_NEW = 2700;
+  localparam int MIN_OWED_CLEARED = 2500;
+  localparam int MIN_OWED_C3_HELD = 65;
+  localparam int MIN_OWED_ENQ_HELD = 1600;
+  localparam int MIN_OWED_SETS_KEPT = 90;
 
   // ==========================================================================
   // Clock, reset and the unit
@@ -70,6 +88,7 @@ module tb_elig;
   logic                                       init_done;
   logic          [    QUEUES-1:0]             nonempty;
   logic          [  SERVICES-1:0]             service_pir_ok;
+  logic          [  SERVICES-1:0]             service_owed;
   logic          [     SITES-1:0]             site_pir_ok;
   logic          [SVC_QUEUES-1:0][PRIO_W-1:0] prio_map;
   logic          [     PORTS-1:0][SITE_W-1:0] port_first;
@@ -88,6 +107,7 @@ module tb_elig;
   site_rewrite_t                              site_rewrite;
   logic          [     SITES-1:0][ PRIOS-1:0] site_work;
   logic          [     SITES-1:0]             site_frames;
+  logic          [     SITES-1:0][ PRIOS-1:0] site_owed_work;
   logic          [     PORTS-1:0][ PRIOS-1:0] port_others;
   logic          [     PORTS-1:0][ PRIOS-1:0] port_held_keep;
   logic          [     PORTS-1:0][ PRIOS-1:0] port_held_clear;
@@ -105,6 +125,7 @@ module tb_elig;
       .init_done           (init_done),
       .nonempty            (nonempty),
       .service_pir_ok      (service_pir_ok),
+      .service_owed        (service_owed),
       .site_pir_ok         (site_pir_ok),
       .prio_map            (prio_map),
       .port_first          (port_first),
@@ -123,6 +144,7 @@ module tb_elig;
       .site_rewrite        (site_rewrite),
       .site_work           (site_work),
       .site_frames         (site_frames),
+      .site_owed_work      (site_owed_work),
       .port_others         (port_others),
       .port_held_keep      (port_held_keep),
       .port_held_clear     (port_held_clear),
@@ -165,6 +187,7 @@ module tb_elig;
     int                    service;
     logic [SVC_QUEUES-1:0] vector;
     logic [PRIOS-1:0]      others_work;
+    logic [PRIOS-1:0]      others_owed;
     bit                    others_any;
     logic [PRIOS-1:0]      work;
     logic [PRIOS-1:0]      service_only;
@@ -186,6 +209,7 @@ module tb_elig;
 
   logic      [SITES-1:0][PRIOS-1:0] model_work;
   logic      [SITES-1:0]            model_frames;
+  logic      [SITES-1:0][PRIOS-1:0] model_owed;
   logic      [PORTS-1:0][PRIOS-1:0] model_others;
   logic      [PORTS-1:0][PRIOS-1:0] model_keep;
   logic      [PORTS-1:0][PRIOS-1:0] model_clear;
@@ -199,6 +223,8 @@ module tb_elig;
   bit                               lane_left_out      [LANES];
   logic      [PRIOS-1:0]            lane_work          [LANES];
   bit                               lane_frame         [LANES];
+  bit                               lane_owed_left_out [LANES];
+  logic      [PRIOS-1:0]            lane_owed          [LANES];
   bit                               enq_landing;
   int                               enq_service;
   int                               enq_prio;
@@ -214,11 +240,13 @@ module tb_elig;
   typedef struct {
     logic [SITES-1:0][PRIOS-1:0] work;
     logic [SITES-1:0]            frames;
+    logic [SITES-1:0][PRIOS-1:0] owed;
   } missing_t;
 
   missing_t                         missing            [$];
   logic      [SITES-1:0][PRIOS-1:0] truth_work;
   logic      [SITES-1:0]            truth_frames;
+  logic      [SITES-1:0][PRIOS-1:0] truth_owed;
   bit                               wrapped;
   bit                               lag_due;
 
@@ -243,6 +271,12 @@ module tb_elig;
   int                               loaded_moves;
   int                               lag_checks;
   int                               passes;
+  int                               owed_sweep_new;
+  int                               owed_cleared;
+  int                               owed_c3_reads;
+  int                               owed_c3_mattered;
+  int                               owed_enq_held;
+  int                               owed_sets_kept;
 
   task automatic fail(string text);
     errors++;
@@ -374,6 +408,7 @@ module tb_elig;
   // served service
   task automatic take_others(inout decision_t decision);
     decision.others_work = '0;
+    decision.others_owed = '0;
     decision.others_any  = 1'b0;
     foreach (active[i]) begin
       int service = active[i];
@@ -382,6 +417,8 @@ module tb_elig;
       if (decision.found && service == decision.service) continue;
       queues = queues_of(nonempty, service);
       if (service_pir_ok[service]) decision.others_work |= prios_of(queues, prio_map);
+      if (service_pir_ok[service] && service_owed[service])
+        decision.others_owed |= prios_of(queues, prio_map);
       if (queues != '0) decision.others_any = 1'b1;
     end
   endtask
@@ -392,11 +429,45 @@ module tb_elig;
         passes - service_wraps[service] >= DECISION_WRAPS;
   endfunction
 
+  function automatic int port_of(int site);
+    for (int p = 0; p < PORTS; p++) if (port_holds(p, site)) return p;
+    return -1;
+  endfunction
+
+  function automatic bit owes_work(int service);
+    return service_owed[service] && service_pir_ok[service] && queues_of(nonempty, service) != '0;
+  endfunction
+
+  // A service that can be served now, and whose word the sweep reads in C3
+  // or reads a sibling that owes work in Q, unless it stalls; -1 for none
+  function automatic int aimed_service();
+    int c3_word = (model_word + 3) % WORDS;
+    int owing[$];
+    int pool[$];
+
+    foreach (active[i]) begin
+      if (active[i] / LANES == model_word && owes_work(active[i])) owing.push_back(active[i]);
+    end
+    foreach (active[i]) begin
+      int service = active[i];
+      int site = parent[service];
+      int port = port_of(site);
+      bit sibling = 1'b0;
+      foreach (owing[k]) if (owing[k] != service && parent[owing[k]] == site) sibling = 1'b1;
+      if (port < 0 || !decidable(service) || !(sibling || service / LANES == c3_word)) continue;
+      if (cycle - port_last_q[port] >= PORT_GAP && cycle - site_last_q[site] >= PORT_GAP)
+        pool.push_back(service);
+    end
+    if (pool.size() == 0) return -1;
+    return pool[$urandom_range(pool.size()-1)];
+  endfunction
+
   task automatic plan_decision();
     int ports[$];
     int sites[$];
     int services[$];
     int port;
+    int aimed;
     decision_t decision;
 
     stage_q = '{default: 0};
@@ -405,7 +476,9 @@ module tb_elig;
       if (port_first[p] <= port_last[p] && cycle - port_last_q[p] >= PORT_GAP) ports.push_back(p);
     end
     if (ports.size() == 0) return;
-    port = ports[$urandom_range(ports.size()-1)];
+    port  = ports[$urandom_range(ports.size()-1)];
+    aimed = ($urandom_range(99) < AIM_PERCENT) ? aimed_service() : -1;
+    if (aimed >= 0) port = port_of(parent[aimed]);
 
     // Mostly a site with a service that can be served, sometimes any site
     // of the range
@@ -418,7 +491,9 @@ module tb_elig;
     decision = '{default: 0};
     decision.valid = 1'b1;
     decision.port = port;
-    if ($urandom_range(99) >= MISS_PERCENT) begin
+    if (aimed >= 0) begin
+      decision.site = parent[aimed];
+    end else if ($urandom_range(99) >= MISS_PERCENT) begin
       if (sites.size() == 0) return;
       decision.site = sites[$urandom_range(sites.size()-1)];
     end else begin
@@ -431,7 +506,7 @@ module tb_elig;
     end
     if (services.size() != 0) begin
       decision.found = 1'b1;
-      decision.service = services[$urandom_range(services.size()-1)];
+      decision.service = (aimed >= 0) ? aimed : services[$urandom_range(services.size()-1)];
       decision.vector = queues_of(shown_2, decision.service);
       service_wraps[decision.service] = passes;
     end
@@ -504,6 +579,17 @@ module tb_elig;
     if ($urandom_range(3) == 0) service_pir_ok[active[$urandom_range(ACTIVE-1)]] = 1'b1;
     if ($urandom_range(3) == 0) site_pir_ok[busy[$urandom_range(BUSY_SITES-1)]] = 1'b1;
 
+    // Owed turns
+    if ($urandom_range(99) < OWED_FLIP_PERCENT) begin
+      int service = ($urandom_range(9) == 0) ? $urandom_range(SERVICES - 1) :
+          active[$urandom_range(ACTIVE-1)];
+      service_owed[service] = !service_owed[service];
+    end
+    if (stage_c2.valid && stage_c2.found && $urandom_range(99) < OWED_C2_PERCENT)
+      service_owed[stage_c2.service] = $urandom_range(99) < OWED_PERCENT;
+    if (stage_c3.valid && stage_c3.found && $urandom_range(99) < OWED_C3_PERCENT)
+      service_owed[stage_c3.service] = $urandom_range(99) < OWED_PERCENT;
+
     if (init_done && cycle % PHASE == 0) new_phase();
 
     commit_c1();
@@ -551,6 +637,13 @@ module tb_elig;
       site_rewrite.service       = SERVICE_W'(stage_c1.service);
       site_rewrite.service_only  = stage_c1.service_only;
       site_rewrite.frames        = stage_c1.frames;
+      site_rewrite.owed_work     = stage_c1.others_owed;
+      if (sweep_landing) begin
+        for (int i = 0; i < LANES; i++) begin
+          if (lane_site[i] == stage_c1.site && !lane_owed_left_out[i])
+            site_rewrite.owed_work &= ~lane_owed[i];
+        end
+      end
     end
   endtask
 
@@ -558,20 +651,27 @@ module tb_elig;
   // Checks
   // ==========================================================================
 
+  task automatic compare_sites(string name, logic [SITES-1:0][PRIOS-1:0] value,
+                               logic [SITES-1:0][PRIOS-1:0] expected, inout int shown);
+    int limit = shown + 4;
+
+    if (value === expected) return;
+    for (int s = 0; s < SITES && shown < limit; s++) begin
+      if (value[s] !== expected[s]) begin
+        fail($sformatf(
+             "site %0d %s %b, expected %b (%s)", s, name, value[s], expected[s], cause[s]));
+        shown++;
+      end
+    end
+  endtask
+
   task automatic check_bitmaps();
     int shown = 0;
 
-    if (site_work !== model_work) begin
-      for (int s = 0; s < SITES && shown < 4; s++) begin
-        if (site_work[s] !== model_work[s]) begin
-          fail($sformatf(
-               "site %0d work %b, expected %b (%s)", s, site_work[s], model_work[s], cause[s]));
-          shown++;
-        end
-      end
-    end
+    compare_sites("work", site_work, model_work, shown);
+    compare_sites("owed work", site_owed_work, model_owed, shown);
     if (site_frames !== model_frames) begin
-      for (int s = 0; s < SITES && shown < 8; s++) begin
+      for (int s = 0; s < SITES && shown < 12; s++) begin
         if (site_frames[s] !== model_frames[s]) begin
           fail($sformatf(
                "site %0d frame bit %b, expected %b (%s)",
@@ -607,17 +707,23 @@ module tb_elig;
 
     truth_work   = '0;
     truth_frames = '0;
+    truth_owed   = '0;
     foreach (active[i]) begin
       logic [SVC_QUEUES-1:0] queues = queues_of(nonempty, active[i]);
+      int site = parent[active[i]];
       if (queues == '0) continue;
-      truth_frames[parent[active[i]]] = 1'b1;
-      if (service_pir_ok[active[i]]) truth_work[parent[active[i]]] |= prios_of(queues, prio_map);
+      truth_frames[site] = 1'b1;
+      if (!service_pir_ok[active[i]]) continue;
+      truth_work[site] |= prios_of(queues, prio_map);
+      if (service_owed[active[i]]) truth_owed[site] |= prios_of(queues, prio_map);
     end
     now.work   = truth_work & ~site_work;
     now.frames = truth_frames & ~site_frames;
+    now.owed   = truth_owed & ~site_owed_work;
     foreach (missing[k]) begin
       missing[k].work &= now.work;
       missing[k].frames &= now.frames;
+      missing[k].owed &= now.owed;
     end
 
     // The last read of a pass shows one cycle after the wrap is seen
@@ -630,6 +736,10 @@ module tb_elig;
         end
         if (missing[0].frames[s]) begin
           fail($sformatf("site %0d frame bit missing for %0d passes", s, MAX_PASSES));
+        end
+        if (missing[0].owed[s] != '0) begin
+          fail($sformatf("site %0d owed work %b missing for %0d passes", s, missing[0].owed[s],
+                         MAX_PASSES));
         end
       end
       void'(missing.pop_front());
@@ -673,17 +783,35 @@ module tb_elig;
     logic [SITES-1:0]            frame_sets;
     logic [SITES-1:0][PRIOS-1:0] work_next;
     logic [SITES-1:0]            frames_next;
+    logic [SITES-1:0][PRIOS-1:0] owed_sets;
+    logic [SITES-1:0][PRIOS-1:0] owed_next;
+    logic [PRIOS-1:0]            owed_c3;
+    int                          owed_c3_site;
     logic [PRIOS-1:0]            work_c2;
     logic [PRIOS-1:0]            kept;
 
     sets       = '0;
     frame_sets = '0;
+    owed_sets  = '0;
+    owed_c3    = '0;
     for (int s = 0; s < SITES; s++) cause[s] = "held";
 
     // Sweep lanes read in the cycle before
     if (sweep_landing) begin
       for (int i = 0; i < LANES; i++) begin
         int site = lane_site[i];
+
+        // Owed work of the service in C3, which only that exclusion holds back
+        if (lane_owed_left_out[i] && !lane_left_out[i] && lane_owed[i] != '0) begin
+          owed_c3_reads++;
+          owed_c3      = lane_owed[i];
+          owed_c3_site = site;
+        end
+        if (!lane_owed_left_out[i]) begin
+          if ((lane_owed[i] & ~model_owed[site] & ~owed_sets[site]) != '0) owed_sweep_new++;
+          owed_sets[site] |= lane_owed[i];
+        end
+
         if (lane_left_out[i]) continue;
         if ((lane_work[i] & ~model_work[site] & ~sets[site]) != '0) sweep_new++;
         sets[site] |= lane_work[i];
@@ -700,6 +828,9 @@ module tb_elig;
         enq_in_decision++;
       end else begin
         if (!model_frames[enq_site] && !frame_sets[enq_site]) enq_frame_new++;
+        if (service_pir_ok[enq_service] && service_owed[enq_service] &&
+            !model_owed[enq_site][enq_prio] && !owed_sets[enq_site][enq_prio])
+          owed_enq_held++;
         if (!site_pir_ok[enq_site]) enq_shaped_site++;
         frame_sets[enq_site] = 1'b1;
         if (service_pir_ok[enq_service]) begin
@@ -714,6 +845,7 @@ module tb_elig;
 
     work_next   = model_work;
     frames_next = model_frames;
+    owed_next   = model_owed;
 
     // Correction in C3
     if (stage_c3.valid && stage_c3.found) begin
@@ -730,6 +862,9 @@ module tb_elig;
       if (!stage_c1.found) misses++;
       if (model_frames[stage_c1.site] && !stage_c1.frames) site_emptied++;
       if ((model_work[stage_c1.site] & ~stage_c1.work) != '0) work_cleared++;
+      if ((model_owed[stage_c1.site] & ~site_rewrite.owed_work) != '0) owed_cleared++;
+      if ((owed_sets[stage_c1.site] & ~site_rewrite.owed_work) != '0) owed_sets_kept++;
+      owed_next[stage_c1.site] = site_rewrite.owed_work;
       stage_c1.sets_c1 = sets[stage_c1.site];
       work_next[stage_c1.site] = stage_c1.work;
       frames_next[stage_c1.site] = stage_c1.frames;
@@ -764,6 +899,8 @@ module tb_elig;
 
     model_work = work_next | sets;
     model_frames = frames_next | frame_sets;
+    model_owed = owed_next | owed_sets;
+    if ((owed_c3 & ~model_owed[owed_c3_site]) != '0) owed_c3_mattered++;
 
     // Sweep read of this cycle
     sweep_landing = init_done && !sweep_stall;
@@ -777,6 +914,8 @@ module tb_elig;
         lane_left_out[i] = in_decision(service);
         lane_work[i]     = service_pir_ok[service] ? prios_of(queues, prio_map) : '0;
         lane_frame[i]    = queues != '0;
+        lane_owed[i]     = service_owed[service] ? lane_work[i] : '0;
+        lane_owed_left_out[i] = in_flight(service);
         if (lane_left_out[i] && queues != '0) sweep_left_out++;
       end
       if (model_word == WORDS - 1) begin
@@ -845,12 +984,14 @@ module tb_elig;
     init_plan        = 1'b0;
     nonempty         = '0;
     service_pir_ok   = '0;
+    service_owed     = '0;
     site_pir_ok      = '0;
     prio_map         = '0;
     port_first       = '0;
     port_last        = '0;
     model_work       = '0;
     model_frames     = '0;
+    model_owed       = '0;
     model_others     = '0;
     model_keep       = '0;
     model_clear      = '0;
@@ -881,6 +1022,7 @@ module tb_elig;
     end
     foreach (service_pir_ok[v]) service_pir_ok[v] = $urandom_range(3) != 0;
     foreach (site_pir_ok[s]) site_pir_ok[s] = $urandom_range(3) != 0;
+    foreach (service_owed[v]) service_owed[v] = $urandom_range(99) < OWED_PERCENT;
 
     repeat (5) tick();
     rst_n = 1'b1;
@@ -905,6 +1047,11 @@ module tb_elig;
     reached("stalled sweep cycles", stalls, MIN_STALLS);
     reached("parent moves of services with frames", loaded_moves, MIN_LOADED_MOVES);
     reached("lag checks over whole passes", lag_checks, MIN_LAG_CHECKS);
+    reached("sweep lanes that set a clear owed-work bit", owed_sweep_new, MIN_OWED_SWEEP_NEW);
+    reached("rewrites that cleared owed work", owed_cleared, MIN_OWED_CLEARED);
+    reached("owed work held back in C3", owed_c3_mattered, MIN_OWED_C3_HELD);
+    reached("enqueues that set no owed work", owed_enq_held, MIN_OWED_ENQ_HELD);
+    reached("owed-work sets added to a rewrite", owed_sets_kept, MIN_OWED_SETS_KEPT);
 
     $display("tb_elig: %0d cycles, %0d sweep passes, %0d lag checks, %0d rewrites, %0d misses",
              cycle, passes, lag_checks, rewrites, misses);
@@ -917,6 +1064,11 @@ module tb_elig;
     $display("tb_elig: %0d sites emptied, %0d rewrites clearing work", site_emptied, work_cleared);
     $display("tb_elig: %0d corrections clearing work, %0d bits kept by a set, %0d held clears",
              correction_clears, correction_kept, held_clear_cases);
+    $display("tb_elig: owed work set by %0d sweep lanes, cleared by %0d rewrites,", owed_sweep_new,
+             owed_cleared);
+    $display("tb_elig: held back in C3 in %0d of %0d reads, %0d sets added to a rewrite,",
+             owed_c3_mattered, owed_c3_reads, owed_sets_kept);
+    $display("tb_elig: %0d enqueues that would have set it", owed_enq_held);
     $display("tb_elig: %0d errors", errors);
     if (errors != 0) $fatal(1, "tb_elig: %0d errors", errors);
     $display("tb_elig: PASSED");
