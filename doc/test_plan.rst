@@ -542,12 +542,13 @@ Review.
        decision is in flight, the first decision of every port after reset
        and the port's next decision in the first cycle that sees its marks
      - ``unit_sched_site``, ``unit_sched_site_2``
-   * - Site work and frame bitmaps and port work vectors of the scheduler
-       against the testbench's own model in every cycle, with enqueues to
-       idle sites, shaped-out sites and services in decision, the parent
-       sweep with stalls and parent moves, commits that empty their site and
-       the conformance correction, and each bit held within its lag over
-       whole sweep passes
+   * - Site work, frame and owed-work bitmaps and port work vectors of the
+       scheduler against the testbench's own model in every cycle, with
+       enqueues to idle sites, shaped-out sites and services in decision, the
+       parent sweep with stalls and parent moves, commits that empty their
+       site and the conformance correction, owed turns that change in C2 and
+       C3 of a decision, sweep reads of the served service in its C3, and
+       each bit held within its lag over whole sweep passes
      - ``unit_sched_elig``, ``unit_sched_elig_2``
 
 3. Cover points
@@ -803,6 +804,10 @@ review have no test that runs today, or a check weaker than the case needs.
        has no recorded result. The alternating point of ``line_rate_mix16``
        and the mixed point of ``line_rate_large`` run alone as
        ``line_rate_mix16_alternate`` and ``line_rate_large_mixed``
+   * - Owed work of the commit rewrite
+     - ``unit_sched_elig`` computes the owed work of each rewrite itself and
+       checks only that the bitmap takes it. No unit test checks the value
+       that the service stage sends
    * - PRIO_MAP written while frames of a changed queue wait
      - ``top_prio_map_race_1`` moves a queue with waiting descriptors into a
        paused priority, where no reorder can occur. The reorder case itself
