@@ -95,7 +95,6 @@ module bqt_sched
 
   logic             [   NUM_PRIOS-1:0]                others_work;
   logic                                               others_any;
-  logic             [   NUM_PRIOS-1:0]                others_owed_work;
   logic             [ POP_HISTORY-1:0]                recent_pop_valid;
   logic             [ POP_HISTORY-1:0][SERVICE_W-1:0] recent_pop_service;
 
@@ -268,8 +267,7 @@ module bqt_sched
       .service_dec       (service_dec),
       .service_owed      (service_owed),
       .others_work       (others_work),
-      .others_any        (others_any),
-      .others_owed_work  (others_owed_work)
+      .others_any        (others_any)
   );
 
   // The head lookup leaves straight from the V2 search rather than from a
@@ -312,7 +310,6 @@ module bqt_sched
       .pfc_pause          (pfc_pause),
       .others_work        (others_work),
       .others_any         (others_any),
-      .others_owed_work   (others_owed_work),
       .service_pir_ok     (service_pir_ok),
       .prio_map           (prio_map),
       .pop_req            (pop_req),

@@ -20,7 +20,6 @@ module bqt_sched_commit
     input logic       [   CFG.ports-1:0][NUM_PRIOS-1:0] pfc_pause,
     input logic       [   NUM_PRIOS-1:0]                others_work,
     input logic                                         others_any,
-    input logic       [   NUM_PRIOS-1:0]                others_owed_work,
     input logic       [CFG.services-1:0]                service_pir_ok,
     input logic       [  SVC_QUEUES-1:0][   PRIO_W-1:0] prio_map,
 
@@ -121,7 +120,6 @@ module bqt_sched_commit
     site_rewrite.work          = others_work;
     site_rewrite.service_only  = '0;
     site_rewrite.frames        = others_any || (queue_dec.service_found && queues_after != '0);
-    site_rewrite.owed_work     = others_owed_work;
     if (queue_dec.service_found) begin
       if (pir_ok_padded[VIDX_W'(queue_dec.service)]) begin
         site_rewrite.work = others_work | service_work;

@@ -342,15 +342,16 @@ module bqt_sched_elig
   end
 
   // Work of the services that are owed a turn and conform, for the visits of
-  // section 6.3. Only the sweep sets it. The commit rewrites its site from the
-  // other services, and the sweep brings the served service back.
+  // section 6.3. Only the sweep sets it, and a commit clears its site. The
+  // owed turns of the served service are not known before C3, and a cleared
+  // bit costs at most one sweep pass of delay, where a stale one would cost a
+  // decision.
   logic [CFG.sites-1:0][NUM_PRIOS-1:0] site_owed_work_next;
 
   always_comb begin
     for (int unsigned s = 0; s < CFG.sites; s++) begin
       site_owed_work_next[s] = owed_sets[s] |
-          ((site_rewrite.valid && site_rewrite.site == SITE_W'(s)) ? site_rewrite.owed_work :
-                                                                     site_owed_work[s]);
+          ((site_rewrite.valid && site_rewrite.site == SITE_W'(s)) ? '0 : site_owed_work[s]);
     end
   end
 

@@ -195,7 +195,6 @@ package bqt_sched_pkg;
     logic [SERVICE_W-1:0] service;
     logic [NUM_PRIOS-1:0] service_only;
     logic                 frames;
-    logic [NUM_PRIOS-1:0] owed_work;
   } site_rewrite_t;
 
   // ==========================================================================

@@ -37,8 +37,7 @@ module bqt_sched_service
 
     // Work of the other services of the site, in C1
     output logic [NUM_PRIOS-1:0] others_work,
-    output logic                 others_any,
-    output logic [NUM_PRIOS-1:0] others_owed_work
+    output logic                 others_any
 );
 
   localparam int unsigned PIDX_W = index_width(CFG.ports);
@@ -259,12 +258,9 @@ module bqt_sched_service
   // ==========================================================================
 
   logic [CFG.services-1:0][SVC_QUEUES-1:0] member_queues;
-  logic [CFG.services-1:0][SVC_QUEUES-1:0] member_owed_queues;
   logic [CFG.services-1:0]                 member_any;
   logic [      GROUPS-1:0][SVC_QUEUES-1:0] group_queues_d;
   logic [      GROUPS-1:0][SVC_QUEUES-1:0] group_queues_q;
-  logic [      GROUPS-1:0][SVC_QUEUES-1:0] group_owed_d;
-  logic [      GROUPS-1:0][SVC_QUEUES-1:0] group_owed_q;
   logic [      GROUPS-1:0]                 group_any_d;
   logic [      GROUPS-1:0]                 group_any_q;
 
@@ -277,15 +273,12 @@ module bqt_sched_service
           !(service_dec.found && service_dec.service == SERVICE_W'(v));
       queues = nonempty[v*SVC_QUEUES+:SVC_QUEUES];
       member_queues[v] = (member && service_pir_ok[v]) ? queues : '0;
-      member_owed_queues[v] = waiting[v] ? member_queues[v] : '0;
       member_any[v] = member && queues != '0;
     end
     group_queues_d = '0;
-    group_owed_d   = '0;
     group_any_d    = '0;
     for (int unsigned v = 0; v < CFG.services; v++) begin
       group_queues_d[v/GROUP] |= member_queues[v];
-      group_owed_d[v/GROUP] |= member_owed_queues[v];
       group_any_d[v/GROUP] |= member_any[v];
     end
   end
@@ -293,11 +286,9 @@ module bqt_sched_service
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_queues_q <= '0;
-      group_owed_q   <= '0;
       group_any_q    <= '0;
     end else begin
       group_queues_q <= group_queues_d;
-      group_owed_q   <= group_owed_d;
       group_any_q    <= group_any_d;
     end
   end
@@ -307,18 +298,14 @@ module bqt_sched_service
   // ==========================================================================
 
   logic [SVC_QUEUES-1:0] others_queues;
-  logic [SVC_QUEUES-1:0] others_owed_queues;
 
   always_comb begin
-    others_queues      = '0;
-    others_owed_queues = '0;
+    others_queues = '0;
     for (int unsigned g = 0; g < GROUPS; g++) begin
       others_queues |= group_queues_q[g];
-      others_owed_queues |= group_owed_q[g];
     end
-    others_work      = queues_to_prios(others_queues, prio_map);
-    others_owed_work = queues_to_prios(others_owed_queues, prio_map);
-    others_any       = group_any_q != '0;
+    others_work = queues_to_prios(others_queues, prio_map);
+    others_any  = group_any_q != '0;
   end
 
   // ==========================================================================
