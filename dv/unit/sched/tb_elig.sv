@@ -43,9 +43,8 @@ module tb_elig;
   localparam int OWED_C3_PERCENT = 50;
 
   // Some decisions take a service of the word that the sweep will read in
-  // their C3, or one with a sibling owed work in the word read in Q. The
-  // rewrite then leaves out the owed work that the sweep sets in C1, so that
-  // only the adding of the sets keeps it.
+  // their C3, or one with a sibling owed work in the word read in Q, so that
+  // the rewrite's clear meets sets of the same cycle.
   localparam int AIM_PERCENT = 20;
 
   // A bit that a sweep must set may wait one pass, or two when a decision of
@@ -187,7 +186,6 @@ module tb_elig;
     int                    service;
     logic [SVC_QUEUES-1:0] vector;
     logic [PRIOS-1:0]      others_work;
-    logic [PRIOS-1:0]      others_owed;
     bit                    others_any;
     logic [PRIOS-1:0]      work;
     logic [PRIOS-1:0]      service_only;
@@ -408,7 +406,6 @@ module tb_elig;
   // served service
   task automatic take_others(inout decision_t decision);
     decision.others_work = '0;
-    decision.others_owed = '0;
     decision.others_any  = 1'b0;
     foreach (active[i]) begin
       int service = active[i];
@@ -417,8 +414,6 @@ module tb_elig;
       if (decision.found && service == decision.service) continue;
       queues = queues_of(nonempty, service);
       if (service_pir_ok[service]) decision.others_work |= prios_of(queues, prio_map);
-      if (service_pir_ok[service] && service_owed[service])
-        decision.others_owed |= prios_of(queues, prio_map);
       if (queues != '0) decision.others_any = 1'b1;
     end
   endtask
@@ -637,13 +632,6 @@ module tb_elig;
       site_rewrite.service       = SERVICE_W'(stage_c1.service);
       site_rewrite.service_only  = stage_c1.service_only;
       site_rewrite.frames        = stage_c1.frames;
-      site_rewrite.owed_work     = stage_c1.others_owed;
-      if (sweep_landing) begin
-        for (int i = 0; i < LANES; i++) begin
-          if (lane_site[i] == stage_c1.site && !lane_owed_left_out[i])
-            site_rewrite.owed_work &= ~lane_owed[i];
-        end
-      end
     end
   endtask
 
@@ -862,9 +850,9 @@ module tb_elig;
       if (!stage_c1.found) misses++;
       if (model_frames[stage_c1.site] && !stage_c1.frames) site_emptied++;
       if ((model_work[stage_c1.site] & ~stage_c1.work) != '0) work_cleared++;
-      if ((model_owed[stage_c1.site] & ~site_rewrite.owed_work) != '0) owed_cleared++;
-      if ((owed_sets[stage_c1.site] & ~site_rewrite.owed_work) != '0) owed_sets_kept++;
-      owed_next[stage_c1.site] = site_rewrite.owed_work;
+      if (model_owed[stage_c1.site] != '0) owed_cleared++;
+      if (owed_sets[stage_c1.site] != '0) owed_sets_kept++;
+      owed_next[stage_c1.site] = '0;
       stage_c1.sets_c1 = sets[stage_c1.site];
       work_next[stage_c1.site] = stage_c1.work;
       frames_next[stage_c1.site] = stage_c1.frames;
