@@ -43,6 +43,14 @@ module tb_site;
   localparam int MIN_PORT_FIRSTS = 33;
   localparam int MIN_PORT_FIRSTS_FOUND = 17;
 
+  // Visit counts at about half the lowest seen at seeds 1 and 2
+  localparam int MIN_VISITS = 900;
+  localparam int MIN_CREDIT_REFUSALS = 290;
+  localparam int MIN_PAUSE_REFUSALS = 110;
+  localparam int MIN_SPENT_VISITS = 140;
+  localparam int MIN_CREDIT_RESTORES = 2600;
+  localparam int MIN_UNMARKED_VISITS = 70;
+
   // ==========================================================================
   // Clock, reset and the unit
   // ==========================================================================
@@ -55,6 +63,7 @@ module tb_site;
   logic             [PORTS-1:0][ PRIOS-1:0] pfc_pause;
   logic             [SITES-1:0][ PRIOS-1:0] site_work;
   logic             [SITES-1:0]             site_frames;
+  logic             [SITES-1:0][ PRIOS-1:0] site_owed_work;
   logic             [SITES-1:0]             site_cir_ok;
   logic             [SITES-1:0]             site_pir_ok;
   site_ptr_update_t                         ptr_update;
@@ -75,6 +84,7 @@ module tb_site;
       .pfc_pause      (pfc_pause),
       .site_work      (site_work),
       .site_frames    (site_frames),
+      .site_owed_work (site_owed_work),
       .site_cir_ok    (site_cir_ok),
       .site_pir_ok    (site_pir_ok),
       .ptr_update     (ptr_update),
@@ -108,11 +118,29 @@ module tb_site;
   int      cir_percent;
   int      work_percent;
   int      pause_percent;
+  int      owed_work_percent;
+  int      stray_owed_percent;
+  int      small_quantum_percent;
+  int      jumbo_percent;
+  int      owed_pause_percent;
   bit      deciding;
+
+  // Site deficits as the commits keep them
+  int      deficit         [SITES];
+  int      quantum         [SITES];
 
   // ==========================================================================
   // Model
   // ==========================================================================
+
+  typedef struct {
+    bit found;
+    int site;
+    bit committed;
+    bit waiting_pick;
+    bit out_of_turn;
+    bit owed_visit;
+  } pick_t;
 
   typedef struct {
     bit               valid;
@@ -124,9 +152,13 @@ module tb_site;
     bit               committed;
     bit               out_of_turn;
     bit               waiting_pick;
+    bit               owed_visit;
     int               first;
     int               last;
     bit               first_of_port;
+    logic [SITES-1:0] owed_sites;
+    logic [SITES-1:0] credit;
+    logic [SITES-1:0] visitors;
   } decision_t;
 
   // Turn of a commit, marked one cycle after C2
@@ -154,6 +186,8 @@ module tb_site;
   longint    owed_from         [SITES];
   bit        blocked           [SITES];
   bit        port_fresh        [PORTS];
+  logic      [SITES-1:0]       credit;
+  logic      [SITES-1:0]       visit_passed      [PORTS];
   longint    port_free         [PORTS];
   decision_t expected          [longint];
   site_dec_t commit_plan       [longint];
@@ -173,6 +207,12 @@ module tb_site;
   int        first_decisions;
   int        first_marks;
   int        read_checks;
+  int        visits;
+  int        credit_refusals;
+  int        pause_refusals;
+  int        spent_visits;
+  int        credit_restores;
+  int        unmarked_visits;
   int        port_firsts       [PORTS];
   int        port_firsts_found [PORTS];
 
@@ -218,16 +258,56 @@ module tb_site;
     return text == "" ? " none" : text;
   endfunction
 
+  // Committed first, then owed turns and visits in order from the excess
+  // pointer, then the first eligible site
+  function automatic pick_t pick(int port, logic [SITES-1:0] eligible,
+                                 logic [SITES-1:0] committed, logic [SITES-1:0] waiting,
+                                 logic [SITES-1:0] owed_sites);
+    pick_t result;
+    int    committed_site;
+    int    waiting_site;
+    int    excess_site;
+
+    result         = '{default: 0};
+    committed_site = next_from(committed, committed_pointer[port]);
+    waiting_site   = next_from(waiting, excess_pointer[port]);
+    excess_site    = next_from(eligible, excess_pointer[port]);
+    result.found   = excess_site >= 0;
+    if (committed_site >= 0) begin
+      result.site      = committed_site;
+      result.committed = 1'b1;
+    end else if (waiting_site >= 0) begin
+      result.site         = waiting_site;
+      result.waiting_pick = 1'b1;
+      result.out_of_turn  = waiting_site != excess_site;
+      result.owed_visit   = result.out_of_turn && !owed_sites[waiting_site];
+    end else if (result.found) begin
+      result.site = excess_site;
+    end
+    return result;
+  endfunction
+
+  function automatic bit same_pick(pick_t one, pick_t other);
+    return one.found == other.found && one.site == other.site &&
+        one.committed == other.committed && one.out_of_turn == other.out_of_turn &&
+        one.owed_visit == other.owed_visit;
+  endfunction
+
   // S1 of the decision on the wires, from the model state of this cycle
   task automatic search();
     decision_t        dec;
+    pick_t            chosen;
+    pick_t            free_credit;
+    pick_t            free_pause;
+    pick_t            marked;
     logic [SITES-1:0] eligible;
     logic [SITES-1:0] committed;
     logic [SITES-1:0] waiting;
+    logic [SITES-1:0] owed_sites;
+    logic [SITES-1:0] visitors;
+    logic [SITES-1:0] uncredited;
+    logic [SITES-1:0] unpaused;
     logic [PRIOS-1:0] open;
-    int               committed_site;
-    int               waiting_site;
-    int               excess_site;
 
     dec                = '{default: 0};
     dec.valid          = 1'b1;
@@ -244,35 +324,55 @@ module tb_site;
     for (int site = 0; site < SITES; site++) begin
       eligible[site] = site >= dec.first && site <= dec.last && site_pir_ok[site] &&
           (site_work[site] & open) != '0;
-      committed[site] = eligible[site] && site_cir_ok[site];
-      waiting[site] = eligible[site] && owed[site] > 0;
+      committed[site]  = eligible[site] && site_cir_ok[site];
+      owed_sites[site] = owed[site] > 0;
+      visitors[site] = eligible[site] && !owed_sites[site] && credit[site] &&
+          (site_owed_work[site] & open) != '0;
+      uncredited[site] = eligible[site] && !owed_sites[site] &&
+          (site_owed_work[site] & open) != '0;
+      unpaused[site] = eligible[site] && !owed_sites[site] && credit[site] &&
+          site_owed_work[site] != '0;
     end
-    committed_site = next_from(committed, committed_pointer[dec.port]);
-    waiting_site   = next_from(waiting, excess_pointer[dec.port]);
-    excess_site    = next_from(eligible, excess_pointer[dec.port]);
+    waiting = (eligible & owed_sites) | visitors;
+    chosen  = pick(dec.port, eligible, committed, waiting, owed_sites);
 
-    // Committed first, then owed turns in order from the excess pointer
-    dec.found = excess_site >= 0;
-    if (committed_site >= 0) begin
-      dec.site      = committed_site;
-      dec.committed = 1'b1;
-    end else if (waiting_site >= 0) begin
-      dec.site         = waiting_site;
-      dec.waiting_pick = 1'b1;
-      dec.out_of_turn  = waiting_site != excess_site;
-    end else if (dec.found) begin
-      dec.site = excess_site;
-    end
-    expected[cycle] = dec;
+    // The same search with the credit or the pause mask of the owed work left out
+    free_credit = pick(dec.port, eligible, committed, (eligible & owed_sites) | uncredited,
+                       owed_sites);
+    free_pause = pick(dec.port, eligible, committed, (eligible & owed_sites) | unpaused,
+                      owed_sites);
+
+    // And with the marks that the port's last visit would have left
+    marked = pick(dec.port, eligible, committed,
+                  (eligible & (owed_sites | visit_passed[dec.port])) | visitors,
+                  owed_sites | visit_passed[dec.port]);
+    visit_passed[dec.port] = '0;
+
+    dec.found        = chosen.found;
+    dec.site         = chosen.site;
+    dec.committed    = chosen.committed;
+    dec.waiting_pick = chosen.waiting_pick;
+    dec.out_of_turn  = chosen.out_of_turn;
+    dec.owed_visit   = chosen.owed_visit;
+    dec.owed_sites   = owed_sites;
+    dec.credit       = credit;
+    dec.visitors     = visitors;
+    expected[cycle]  = dec;
 
     decisions++;
     phase_decisions[dec.port]++;
     if (dec.first_of_port) first_decisions++;
     if (dec.found) found_decisions++;
     if (dec.committed) committed_picks++;
-    if (dec.waiting_pick) waiting_picks++;
-    if (dec.out_of_turn) out_of_turn_picks++;
-    if (dec.waiting_pick && owed_from[dec.site] == cycle) prompt_picks++;
+    if (dec.owed_visit) visits++;
+    if (!same_pick(chosen, free_credit)) credit_refusals++;
+    if (!same_pick(chosen, free_pause)) pause_refusals++;
+    if (!same_pick(chosen, marked)) unmarked_visits++;
+    if (dec.waiting_pick && owed_sites[dec.site]) begin
+      waiting_picks++;
+      if (dec.out_of_turn) out_of_turn_picks++;
+      if (owed_from[dec.site] == cycle) prompt_picks++;
+    end
   endtask
 
   // Register updates at the end of the cycle
@@ -326,6 +426,15 @@ module tb_site;
         committed_pointer[next_turn.port] = int'(ptr_update.committed_ptr);
       end
       if (ptr_update.excess_we) excess_pointer[next_turn.port] = int'(ptr_update.excess_ptr);
+
+      // Credit of the site, and the sites that a visit passed without marks
+      if (dec.owed_visit && !ptr_update.credit) spent_visits++;
+      if (!credit[next_turn.child] && ptr_update.credit) credit_restores++;
+      credit[next_turn.child] = ptr_update.credit;
+      if (dec.owed_visit) begin
+        visit_passed[next_turn.port] = passed_over(next_turn.from, next_turn.child, dec.first,
+                                                   dec.last);
+      end
     end
     turn = next_turn;
 
@@ -349,7 +458,10 @@ module tb_site;
       owed[site]      = 0;
       owed_from[site] = -1;
       blocked[site]   = 1'b0;
+      deficit[site]   = int'(DEFICIT_RESET);
     end
+    credit = '1;
+    foreach (visit_passed[port]) visit_passed[port] = '0;
     expected.delete();
     commit_plan.delete();
     turn = '{default: 0};
@@ -359,13 +471,17 @@ module tb_site;
   // Checks
   // ==========================================================================
 
-  function automatic string case_text(decision_t dec);
-    logic [SITES-1:0] owed_sites;
+  function automatic logic [SITES-1:0] in_range(decision_t dec, logic [SITES-1:0] sites);
+    logic [SITES-1:0] held;
     for (int site = 0; site < SITES; site++) begin
-      owed_sites[site] = site >= dec.first && site <= dec.last && owed[site] > 0;
+      held[site] = sites[site] && site >= dec.first && site <= dec.last;
     end
+    return held;
+  endfunction
+
+  function automatic string case_text(decision_t dec);
     return $sformatf(
-        "port %0d range %0d..%0d pointers %0d/%0d first %0b, model found %0b site %0d committed %0b out of turn %0b, owed now:%s",
+        "port %0d range %0d..%0d pointers %0d/%0d first %0b, model found %0b site %0d committed %0b out of turn %0b visit %0b, owed:%s, visit candidates:%s, without credit:%s",
         dec.port,
         dec.first,
         dec.last,
@@ -376,9 +492,18 @@ module tb_site;
         dec.site,
         dec.committed,
         dec.out_of_turn,
+        dec.owed_visit,
         site_list(
-        owed_sites
-        ));
+        in_range(
+        dec, dec.owed_sites
+        )),
+        site_list(
+        dec.visitors
+        ),
+        site_list(
+        in_range(
+        dec, ~dec.credit
+        )));
   endfunction
 
   task automatic check_outputs();
@@ -421,9 +546,22 @@ module tb_site;
       fail($sformatf("found %b (%s)", site_dec.found, case_text(dec)));
     end else if (dec.found && (int'(site_dec.site) != dec.site ||
                                site_dec.committed !== dec.committed ||
-                               site_dec.out_of_turn !== dec.out_of_turn)) begin
-      fail($sformatf("site %0d committed %b out of turn %b (%s)", site_dec.site,
-                     site_dec.committed, site_dec.out_of_turn, case_text(dec)));
+                               site_dec.out_of_turn !== dec.out_of_turn ||
+                               site_dec.owed_visit !== dec.owed_visit)) begin
+      fail($sformatf("site %0d committed %b out of turn %b visit %b (%s)", site_dec.site,
+                     site_dec.committed, site_dec.out_of_turn, site_dec.owed_visit,
+                     case_text(dec)));
+    end
+
+    // A visit goes only to a site that held credit and was owed no turn in S1
+    if (site_dec.found === 1'b1 && site_dec.owed_visit === 1'b1) begin
+      if (!dec.credit[site_dec.site]) begin
+        fail($sformatf("site %0d visited without credit (%s)", site_dec.site, case_text(dec)));
+      end
+      if (dec.owed_sites[site_dec.site]) begin
+        fail($sformatf("site %0d owed a turn taken as a visit (%s)", site_dec.site,
+                       case_text(dec)));
+      end
     end
   endtask
 
@@ -453,7 +591,25 @@ module tb_site;
     site_pir_ok[site] = $urandom_range(99) < pir_percent;
     site_cir_ok[site] = $urandom_range(99) < cir_percent;
     site_work[site]   = (frames && $urandom_range(99) < work_percent) ? some_prios() : '0;
+
+    // Owed work mostly within the work, sometimes a stale bit outside it
+    site_owed_work[site] = '0;
+    if (frames && $urandom_range(99) < owed_work_percent) begin
+      if ($urandom_range(99) < stray_owed_percent) site_owed_work[site] = some_prios();
+      else site_owed_work[site] = site_work[site] & sparse_vector(60);
+    end
   endtask
+
+  // Quanta from one byte, so that some turn ends leave the deficit at zero or below
+  task automatic draw_quantum(int site);
+    quantum[site] = $urandom_range(99) < small_quantum_percent ?
+        $urandom_range(1500, 1) : $urandom_range(4000, 1500);
+  endtask
+
+  function automatic int frame_length();
+    return $urandom_range(99) < jumbo_percent ?
+        $urandom_range(9216, 1519) : $urandom_range(1518, 64);
+  endfunction
 
   function automatic bit busy(int port);
     return port_free[port] > cycle;
@@ -517,6 +673,8 @@ module tb_site;
   task automatic drive_port_dec();
     int idle[$];
     int port;
+    int first;
+    int last;
 
     port_dec           = '0;
     port_dec.port      = PORT_W'(named_port());
@@ -534,12 +692,22 @@ module tb_site;
     port_dec.valid = 1'b1;
     port_dec.port  = PORT_W'(port);
     port_free[port] = cycle + PORT_GAP + ($urandom_range(99) < 60 ? 0 : $urandom_range(10));
+
+    // Sometimes the sample pauses just the owed work of one site of the range
+    first = int'(port_first[port]);
+    last  = int'(port_last[port]);
+    if (first <= last && $urandom_range(99) < owed_pause_percent) begin
+      port_dec.pause = site_owed_work[$urandom_range(last, first)];
+    end
   endtask
 
   // The commit of a site decision, with a pop, a pass over a child whose
-  // deficit is spent, or neither when the queue's priority is paused
+  // deficit is spent, or neither when the queue's priority is paused. The
+  // credit follows the deficit written.
   task automatic drive_ptr_update();
     site_dec_t dec;
+    int        site;
+    bit        excess;
     bit        commit;
     bit        skip;
     bit        charge;
@@ -552,17 +720,25 @@ module tb_site;
     ptr_update.site          = SITE_W'($urandom_range(SITES - 1));
     ptr_update.committed_ptr = SITE_W'($urandom_range(SITES - 1));
     ptr_update.excess_ptr    = SITE_W'($urandom_range(SITES - 1));
+    ptr_update.credit        = $urandom_range(1);
     if (!commit_plan.exists(cycle)) return;
     dec = commit_plan[cycle];
     commit_plan.delete(cycle);
     if (!dec.found) return;
 
-    skip     = !dec.committed && $urandom_range(99) < 20;
-    commit   = !skip && $urandom_range(99) < 85;
-    charge   = commit && !dec.committed;
-    spent    = $urandom_range(99) < 40;
-    empty    = commit && $urandom_range(99) < 15;
-    turn_end = skip || (charge && spent) || empty;
+    site   = int'(dec.site);
+    excess = !dec.committed;
+    skip   = excess && deficit[site] <= 0;
+    commit = !skip && $urandom_range(99) < 85;
+    charge = commit && excess;
+    empty  = commit && $urandom_range(99) < 15;
+    if (charge) deficit[site] -= frame_length();
+    spent    = charge && deficit[site] <= 0;
+    turn_end = skip || (spent && !dec.owed_visit) || empty;
+
+    // A visit adds no quantum unless the site empties
+    if (empty) deficit[site] = (deficit[site] < 0 ? deficit[site] : 0) + quantum[site];
+    else if (turn_end) deficit[site] += quantum[site];
 
     ptr_update.valid         = 1'b1;
     ptr_update.port          = dec.port;
@@ -574,6 +750,7 @@ module tb_site;
     ptr_update.turn_end      = turn_end;
     ptr_update.out_of_turn   = dec.out_of_turn;
     ptr_update.empty         = empty;
+    ptr_update.credit        = deficit[site] > 0;
   endtask
 
   task automatic drive_sites();
@@ -683,6 +860,12 @@ module tb_site;
     cir_percent          = $urandom_range(30, 0);
     work_percent         = $urandom_range(90, 30);
     pause_percent        = $urandom_range(20, 0);
+    owed_work_percent    = $urandom_range(60, 0);
+    stray_owed_percent   = $urandom_range(15, 0);
+    small_quantum_percent = $urandom_range(80, 0);
+    jumbo_percent        = $urandom_range(90, 10);
+    owed_pause_percent   = $urandom_range(30, 0);
+    for (int site = 0; site < SITES; site++) draw_quantum(site);
     for (int port = 0; port < PORTS; port++) pfc_pause[port] = sparse_vector(pause_percent);
     for (int site = 0; site < SITES; site++) draw_site(site);
 
@@ -716,6 +899,12 @@ module tb_site;
     first_decisions   = 0;
     first_marks       = 0;
     read_checks       = 0;
+    visits            = 0;
+    credit_refusals   = 0;
+    pause_refusals    = 0;
+    spent_visits      = 0;
+    credit_restores   = 0;
+    unmarked_visits   = 0;
     from_reset        = 1'b0;
     foreach (port_firsts[port]) begin
       port_firsts[port]       = 0;
@@ -732,6 +921,7 @@ module tb_site;
     pfc_pause         = '0;
     site_work         = '0;
     site_frames       = '0;
+    site_owed_work    = '0;
     site_cir_ok       = '0;
     site_pir_ok       = '0;
     rst_n             = 1'b0;
@@ -753,6 +943,12 @@ module tb_site;
     need(first_marks, MIN_FIRST_MARKS, "first decisions of a port with marks");
     need(committed_picks, MIN_COMMITTED_PICKS, "committed picks");
     need(empty_clears, MIN_EMPTY_CLEARS, "owed counts cleared on empty");
+    need(visits, MIN_VISITS, "visits for owed services");
+    need(credit_refusals, MIN_CREDIT_REFUSALS, "decisions changed by a site without credit");
+    need(pause_refusals, MIN_PAUSE_REFUSALS, "decisions changed by paused owed work");
+    need(spent_visits, MIN_SPENT_VISITS, "visits that leave the site without credit");
+    need(credit_restores, MIN_CREDIT_RESTORES, "commits that restore credit");
+    need(unmarked_visits, MIN_UNMARKED_VISITS, "decisions that marks from a visit would change");
     for (int port = 0; port < PORTS; port++) begin
       need(port_firsts[port], MIN_PORT_FIRSTS, $sformatf("first decisions of port %0d", port));
       need(port_firsts_found[port], MIN_PORT_FIRSTS_FOUND,
@@ -767,6 +963,10 @@ module tb_site;
              spare_marks, drops, empty_clears);
     $display("tb_site: %0d marks changed by a rewrite in flight, %0d first decisions, %0d with marks",
              rewrite_marks, first_decisions, first_marks);
+    $display("tb_site: %0d visits, %0d spend the credit, %0d commits restore it", visits,
+             spent_visits, credit_restores);
+    $display("tb_site: decisions changed by credit %0d, by pause %0d, by marks of a visit %0d",
+             credit_refusals, pause_refusals, unmarked_visits);
     $display("tb_site: first decisions per port %0d to %0d, found %0d to %0d",
              port_firsts.min() with (item)[0], port_firsts.max() with (item)[0],
              port_firsts_found.min() with (item)[0], port_firsts_found.max() with (item)[0]);
