@@ -540,7 +540,11 @@ Review.
    * - Site pick and owed site turns of section 6.3 of the specification,
        against the testbench's own model, with port ranges rewritten while a
        decision is in flight, the first decision of every port after reset
-       and the port's next decision in the first cycle that sees its marks
+       and the port's next decision in the first cycle that sees its marks.
+       Visits of sites for their owed services are checked decision by
+       decision, with credit that visits spend and later commits restore,
+       owed work whose priorities the decision's pause masks, and no marks
+       left by a visit.
      - ``unit_sched_site``, ``unit_sched_site_2``
    * - Site work, frame and owed-work bitmaps and port work vectors of the
        scheduler against the testbench's own model in every cycle, with
