@@ -147,12 +147,7 @@ module tb_site;
     int               port;
     bit               port_committed;
     logic [PRIOS-1:0] pause;
-    bit               found;
-    int               site;
-    bit               committed;
-    bit               out_of_turn;
-    bit               waiting_pick;
-    bit               owed_visit;
+    pick_t            choice;
     int               first;
     int               last;
     bit               first_of_port;
@@ -348,30 +343,25 @@ module tb_site;
                   owed_sites | visit_passed[dec.port]);
     visit_passed[dec.port] = '0;
 
-    dec.found        = chosen.found;
-    dec.site         = chosen.site;
-    dec.committed    = chosen.committed;
-    dec.waiting_pick = chosen.waiting_pick;
-    dec.out_of_turn  = chosen.out_of_turn;
-    dec.owed_visit   = chosen.owed_visit;
-    dec.owed_sites   = owed_sites;
-    dec.credit       = credit;
-    dec.visitors     = visitors;
-    expected[cycle]  = dec;
+    dec.choice      = chosen;
+    dec.owed_sites  = owed_sites;
+    dec.credit      = credit;
+    dec.visitors    = visitors;
+    expected[cycle] = dec;
 
     decisions++;
     phase_decisions[dec.port]++;
     if (dec.first_of_port) first_decisions++;
-    if (dec.found) found_decisions++;
-    if (dec.committed) committed_picks++;
-    if (dec.owed_visit) visits++;
+    if (dec.choice.found) found_decisions++;
+    if (dec.choice.committed) committed_picks++;
+    if (dec.choice.owed_visit) visits++;
     if (!same_pick(chosen, free_credit)) credit_refusals++;
     if (!same_pick(chosen, free_pause)) pause_refusals++;
     if (!same_pick(chosen, marked)) unmarked_visits++;
-    if (dec.waiting_pick && owed_sites[dec.site]) begin
+    if (dec.choice.waiting_pick && owed_sites[dec.choice.site]) begin
       waiting_picks++;
-      if (dec.out_of_turn) out_of_turn_picks++;
-      if (owed_from[dec.site] == cycle) prompt_picks++;
+      if (dec.choice.out_of_turn) out_of_turn_picks++;
+      if (owed_from[dec.choice.site] == cycle) prompt_picks++;
     end
   endtask
 
@@ -428,10 +418,10 @@ module tb_site;
       if (ptr_update.excess_we) excess_pointer[next_turn.port] = int'(ptr_update.excess_ptr);
 
       // Credit of the site, and the sites that a visit passed without marks
-      if (dec.owed_visit && !ptr_update.credit) spent_visits++;
+      if (dec.choice.owed_visit && !ptr_update.credit) spent_visits++;
       if (!credit[next_turn.child] && ptr_update.credit) credit_restores++;
       credit[next_turn.child] = ptr_update.credit;
-      if (dec.owed_visit) begin
+      if (dec.choice.owed_visit) begin
         visit_passed[next_turn.port] = passed_over(next_turn.from, next_turn.child, dec.first,
                                                    dec.last);
       end
@@ -488,11 +478,11 @@ module tb_site;
         committed_pointer[dec.port],
         excess_pointer[dec.port],
         dec.first_of_port,
-        dec.found,
-        dec.site,
-        dec.committed,
-        dec.out_of_turn,
-        dec.owed_visit,
+        dec.choice.found,
+        dec.choice.site,
+        dec.choice.committed,
+        dec.choice.out_of_turn,
+        dec.choice.owed_visit,
         site_list(
         in_range(
         dec, dec.owed_sites
@@ -513,12 +503,12 @@ module tb_site;
     // Site table read in S2
     dec = '{default: 0};
     if (expected.exists(cycle - 1)) dec = expected[cycle-1];
-    read_expected = dec.valid && dec.found;
+    read_expected = dec.valid && dec.choice.found;
     if (site_read !== read_expected) begin
       fail($sformatf("site read %b, model %b (%s)", site_read, read_expected, case_text(dec)));
     end else if (read_expected) begin
       read_checks++;
-      if (int'(site_read_index) != dec.site) begin
+      if (int'(site_read_index) != dec.choice.site) begin
         fail($sformatf("site read index %0d (%s)", site_read_index, case_text(dec)));
       end
     end
@@ -534,7 +524,7 @@ module tb_site;
     if (dec.first_of_port) begin
       first_checked[dec.port] = 1'b1;
       port_firsts[dec.port]++;
-      if (dec.found) port_firsts_found[dec.port]++;
+      if (dec.choice.found) port_firsts_found[dec.port]++;
     end
     if (int'(site_dec.port) != dec.port || site_dec.port_committed !== dec.port_committed ||
         site_dec.pause !== dec.pause) begin
@@ -542,12 +532,12 @@ module tb_site;
                      dec.port, dec.port_committed, dec.pause, site_dec.port,
                      site_dec.port_committed, site_dec.pause));
     end
-    if (site_dec.found !== dec.found) begin
+    if (site_dec.found !== dec.choice.found) begin
       fail($sformatf("found %b (%s)", site_dec.found, case_text(dec)));
-    end else if (dec.found && (int'(site_dec.site) != dec.site ||
-                               site_dec.committed !== dec.committed ||
-                               site_dec.out_of_turn !== dec.out_of_turn ||
-                               site_dec.owed_visit !== dec.owed_visit)) begin
+    end else if (dec.choice.found && (int'(site_dec.site) != dec.choice.site ||
+                                      site_dec.committed !== dec.choice.committed ||
+                                      site_dec.out_of_turn !== dec.choice.out_of_turn ||
+                                      site_dec.owed_visit !== dec.choice.owed_visit)) begin
       fail($sformatf("site %0d committed %b out of turn %b visit %b (%s)", site_dec.site,
                      site_dec.committed, site_dec.out_of_turn, site_dec.owed_visit,
                      case_text(dec)));
