@@ -652,9 +652,9 @@ the site's deficit as well, but a visit ends no turn of the site unless the
 site becomes empty, and it leaves the port's pointer and the site's owed
 turns unchanged. A visit that finds no such service serves nothing and is
 counted in VMISS. A service counts for visits at most 70 cycles after it is
-owed a turn, holds a frame and conforms, or after its own last decision if
-that is later, plus one cycle for each access to SERVICE_PARENT in that
-time.
+owed a turn, holds a frame and conforms, or after the last decision at its
+site if that is later, plus one cycle for each access to SERVICE_PARENT in
+that time.
 
 Each pass of the pointer gives a child at most one turn, either at the
 pointer or owed, so the long-run shares of DWRR are unchanged and a child can

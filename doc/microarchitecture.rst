@@ -440,14 +440,13 @@ event.
        C3.
      - From *t* + 2
    * - Commit rewrite
-     - In C1 of a decision that found a site, the site's work, frame and
-       owed-work bits are replaced by ``site_rewrite``. The work is that of
-       the other services of the site as shown in Q, plus the served
-       service's work after the pop when the service conforms in C1. The
-       frame bit is set when any service of the site holds a frame after the
-       pop. The owed work is that of the other services of the site that are
-       owed a turn and conform in Q, without the served service. A miss
-       rewrites the site from all its services.
+     - In C1 of a decision that found a site, the site's work and frame
+       bits are replaced by ``site_rewrite``, and its owed-work bits are
+       cleared. The work is that of the other services of the site as shown
+       in Q, plus the served service's work after the pop when the service
+       conforms in C1. The frame bit is set when any service of the site
+       holds a frame after the pop. A miss rewrites the site from all its
+       services.
      - From C2
    * - Conformance correction
      - In C3, the bits of ``service_only`` (priorities that only the served
@@ -469,9 +468,11 @@ eight cycles apart.
 Enqueues set no owed work. A service that was empty is owed no turn, and a
 new priority of a service that is owed a turn waits for the sweep. The owed turns of the served service change in C3, one cycle after
 its conformance and queues have caught up, so the sweep leaves it out of the
-owed work for one cycle more. The served service is left out of its site's
-owed-work rewrite because its owed turns are not yet known in C1, and the
-sweep restores it within one pass.
+owed work for one cycle more. The commit clears the owed work of its site
+because the served service's owed turns are not yet known in C1. The sweep
+restores the bits of every service still owed within one pass, and a
+recompute from the other services would cost the service search of V1 its
+timing.
 
 Sweeps and enqueues leave out the service of a decision in Q, C1 or C2. Its
 queue and shaper state lag the commit by two cycles (section 1.2 and
@@ -528,9 +529,10 @@ following table.
      - From C4 of the same decision
    * - Any other loss of work
      - At the next commit at the site
-   * - Owed work of the served service
-     - Cleared from C2 of its decision, and set again two cycles after the
-       sweep's next read of the service from C4 on
+   * - Owed work of the site of a commit
+     - Cleared from C2 of the decision, and set again two cycles after the
+       sweep's next read of each service still owed, from C4 on for the
+       served service
    * - Owed work of a service that becomes owed, or conforms again
      - Two cycles after the sweep's next read of the service, within one
        pass

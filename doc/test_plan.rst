@@ -808,10 +808,6 @@ review have no test that runs today, or a check weaker than the case needs.
        has no recorded result. The alternating point of ``line_rate_mix16``
        and the mixed point of ``line_rate_large`` run alone as
        ``line_rate_mix16_alternate`` and ``line_rate_large_mixed``
-   * - Owed work of the commit rewrite
-     - ``unit_sched_elig`` computes the owed work of each rewrite itself and
-       checks only that the bitmap takes it. No unit test checks the value
-       that the service stage sends
    * - PRIO_MAP written while frames of a changed queue wait
      - ``top_prio_map_race_1`` moves a queue with waiting descriptors into a
        paused priority, where no reorder can occur. The reorder case itself
