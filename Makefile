@@ -92,6 +92,11 @@ TOP_shaped_nested_2 := shaped_nested 2 +NESTED_LENGTHS=uniform
 TOP_shaped_services_18 := shaped_services 18 +SVC_CASE=fixed +SVC_LENGTHS=imix
 TOP_shaped_services_2 := shaped_services 2 +SVC_CASE=near +SVC_LENGTHS=uniform
 TOP_shaped_services_6 := shaped_services 6 +SVC_CASE=random +SVC_LENGTHS=imix
+TOP_shaped_services_busy_1 := shaped_services 1 +SVC_CASE=busy +SVC_LENGTHS=imix
+TOP_shaped_services_busy_2 := shaped_services 2 +SVC_CASE=busy +SVC_LENGTHS=uniform
+TOP_shaped_services_busy_fast_1 := shaped_services 1 +SVC_CASE=busy_fast +SVC_LENGTHS=imix
+TOP_shaped_services_busy_random_3 := shaped_services 3 +SVC_CASE=busy_random +SVC_LENGTHS=imix
+TOP_shaped_services_busy_random_4 := shaped_services 4 +SVC_CASE=busy_random +SVC_LENGTHS=uniform
 TOP_drain_1       := drain 1
 TOP_drain_2       := drain 2 +DRAIN_RANDOM +DRAIN_ROUNDS=6
 
@@ -188,7 +193,9 @@ CLS_LONG_table_writes    := table_writes 2 +TABLE_WRITES=400
 CLS_LONG_policer_bounds  := policer_bounds 1 +BOUND_CYCLES=2000000 +BOUND_RATE_WINDOW=360000
 
 # Tests that fail today and are listed in the known issues
-KNOWN_FAIL        := top_shaping_1
+KNOWN_FAIL        := top_shaping_1 top_shaped_services_busy_1 top_shaped_services_busy_2 \
+                     top_shaped_services_busy_fast_1 top_shaped_services_busy_random_3 \
+                     top_shaped_services_busy_random_4
 
 UNIT_NAMES := $(patsubst UNIT_%,%,$(filter UNIT_%,$(.VARIABLES)))
 LONG_NAMES := $(patsubst LONG_%,%,$(filter LONG_%,$(.VARIABLES)))

@@ -127,8 +127,10 @@ are named by their Makefile entry.
        levels), ``top_dwrr_overdraft_1`` (quanta below the frame length),
        ``top_sched_work_1`` (excess turns at 3:1), ``top_shaped_siblings_1``
        (services shaped to 0.5, 2 and 3 Gb/s beside unshaped siblings at
-       quanta of 9,216 bytes, frames of 64 to 1,518 bytes), ``unit_shp``,
-       ``shaping`` in ``make long``
+       quanta of 9,216 bytes, frames of 64 to 1,518 bytes),
+       ``top_shaped_services_busy_*`` (a shaped service beside other busy
+       sites of its port, known failures), ``unit_shp``, ``shaping`` in
+       ``make long``
      - Shaper conformance changes, DWRR turn ends
 
 2.2 Boundaries and units
@@ -488,6 +490,25 @@ Review.
        1,518 bytes), ``top_shaped_services_6`` (random placement),
        ``shaped_services_fixed``, ``_near`` and ``_random_1`` to ``_4`` in
        ``make long``
+   * - Peak-shaped services beside one or two unshaped siblings in a site
+       whose port has one or two other busy sites, at quanta of 9,216 bytes
+       and a PORT_MAX_LEN of 1,518 bytes. The shaped service runs at 50% to
+       95% of its equal share of its site, with a PIR burst of one maximum
+       frame, and every other site holds two unshaped services. Every queue
+       is offered its port's line rate, scaled down where the offers together
+       would pass 130 Gb/s, and setup fails if an offer is below 1.5 times
+       the queue's fluid rate. The shaped service's windows and span are
+       checked as in the row above. Each unshaped service and each site is
+       checked against the fluid computation over a span long enough that
+       one DWRR turn and one more frame are 2% of the least of those shares
+     - ``top_shaped_services_busy_1`` (10 Gb/s port, three sites of two
+       services, service 573 at 89% of its 1.667 Gb/s share, IMIX lengths),
+       ``top_shaped_services_busy_2`` (the same with lengths of 64 to 1,518
+       bytes), ``top_shaped_services_busy_fast_1`` (25 Gb/s port, three sites
+       of two services, the shaped service at 89% of its 4.167 Gb/s share),
+       ``top_shaped_services_busy_random_3`` and ``_4`` (ports, sites and
+       rates drawn by seed). All five fail on this release (Bequia-TM Known
+       Issues)
    * - Ports at line rate while preloaded backlogs drain with no arrivals.
        Every priority is paused while each queue is loaded with its fluid
        share of the time it is measured after the release, plus two DWRR

@@ -17,6 +17,12 @@ localparam int  SVC_UPSTREAM_MOST   = 64;
 localparam real SVC_LINE_TOLERANCE  = 0.005;
 localparam real SVC_SHARE_TOLERANCE = 0.02;
 
+// Ports of several busy sites
+localparam int  SVC_BUSY_LIMIT      = 64;
+localparam int  SVC_BUSY_SPAN_LEAST = 144_000;
+localparam real SVC_BUSY_FRACTION   = 0.89;
+localparam real SVC_OFFER_MARGIN    = 1.5;
+
 // ==========================================================================
 // State
 // ==========================================================================
@@ -29,11 +35,13 @@ int     svc_ports[$];
 int     svc_shaped[$];
 int     svc_unshaped[$];
 int     svc_queue_of[int];
+int     svc_sites[$];
 
-// Offer of every queue, paced at its port's line rate
+// Offer of every queue, paced at its port's line rate or a part of it
 int     svc_queue[$];
 longint svc_budget[$];
 int     svc_length[$];
+int     svc_offer_mbps[$];
 bit     svc_offering;
 
 bit     svc_measuring;
@@ -82,7 +90,7 @@ task automatic svc_offer();
     @(posedge clk);
     foreach (svc_queue[i]) begin
       longint cost = longint'(svc_length[i] + WIRE_GAP) * longint'(BYTE_UNITS);
-      svc_budget[i] += longint'(svc_mbps[port_of_queue(svc_queue[i])]);
+      svc_budget[i] += longint'(svc_offer_mbps[i]);
       if (svc_budget[i] >= cost) begin
         svc_budget[i] -= cost;
         track_send(svc_frame(svc_length[i]), $urandom_range(PORTS - 1), svc_queue[i], 0, 0);
@@ -107,16 +115,17 @@ endtask
 // Setup
 // ==========================================================================
 
-task automatic svc_port(input int port, input int mbps);
+task automatic svc_port(input int port, input int mbps, input int limit = 32);
   svc_mbps[port]          = mbps;
   credit_delay_most[port] = SVC_RETURN_MOST;
   svc_ports.push_back(port);
-  enable_port(port, mbps);
+  enable_port(port, mbps, limit);
 endtask
 
-// One DWRR queue of the service, at alpha 1/32
-task automatic svc_service(input int service, input real peak_gbps);
-  int queue = 8 * service + $urandom_range(2, 7);
+// One DWRR queue of the service, at alpha 1/32, on the given queue index or
+// a drawn one when the index is zero
+task automatic svc_service(input int service, input real peak_gbps, input int index = 0);
+  int queue = 8 * service + (index != 0 ? index : $urandom_range(2, 7));
   int port  = site_port[service_site[service]];
   service_quantum(service, SVC_QUANTUM);
   queue_quantum(queue, SVC_QUANTUM);
@@ -126,6 +135,7 @@ task automatic svc_service(input int service, input real peak_gbps);
   svc_queue.push_back(queue);
   svc_budget.push_back(0);
   svc_length.push_back(svc_draw_length());
+  svc_offer_mbps.push_back(svc_mbps[port]);
   if (peak_gbps > 0) begin
     shape_set(SERVICE_NODE + service, 1'b0, peak_gbps, MAX_FRAME + overhead_of[port]);
     svc_shaped.push_back(service);
@@ -134,12 +144,13 @@ task automatic svc_service(input int service, input real peak_gbps);
   end
 endtask
 
-task automatic svc_site(input int site, input int services[$], input real peaks[$]);
+task automatic svc_site(input int site, input int services[$], input real peaks[$], input int sites = 1,
+                        input int index = 0);
   site_quantum(site, SVC_QUANTUM);
-  foreach (services[i]) svc_service(services[i], peaks[i]);
+  foreach (services[i]) svc_service(services[i], peaks[i], index);
   $display("[%0d] shaped_services: port %0d at %0d Gb/s, site %0d, equal share %.3f Gb/s", cycle,
            site_port[site], svc_mbps[site_port[site]] / 1000, site,
-           real'(svc_mbps[site_port[site]]) / 1000.0 / real'(services.size()));
+           real'(svc_mbps[site_port[site]]) / 1000.0 / real'(sites) / real'(services.size()));
   foreach (services[i]) begin
     $display("[%0d] shaped_services:   service %0d queue %0d %s", cycle, services[i],
              svc_queue_of[services[i]], peaks[i] > 0 ? $sformatf("PIR %.3f Gb/s", peaks[i]) : "unshaped");
@@ -191,6 +202,98 @@ task automatic svc_random_case();
   foreach (ports[i]) svc_random_site(ports[i], count[i], $urandom_range(1, 2));
 endtask
 
+// A site of a port with several busy sites. Its first service is shaped at
+// the given fraction of its equal share of the site, and the others are
+// unshaped.
+task automatic svc_busy_site(input int site, input int services[$], input int sites, input real fraction,
+                             input int index = 0);
+  real share = real'(svc_mbps[site_port[site]]) / 1000.0 / real'(sites) / real'(services.size());
+  real peaks[$];
+  foreach (services[i]) peaks.push_back(i == 0 ? fraction * share : 0.0);
+  svc_site(site, services, peaks, sites, index);
+  svc_sites.push_back(site);
+endtask
+
+// Offers as a fraction of the line rate, so that all of them fit through
+// the one ingress
+function automatic real svc_offer_scale(input int total_mbps);
+  return total_mbps > SVC_OFFER_MOST ? real'(SVC_OFFER_MOST) / real'(total_mbps) : 1.0;
+endfunction
+
+// One or two ports of 10 or 25 Gb/s with two or three busy sites each. The
+// shaped site holds one or two unshaped siblings beside its shaped service,
+// which runs at 50% to 95% of its equal share, and every other site holds
+// two unshaped services. A draw is kept only if each queue's offer is well
+// above its equal share.
+task automatic svc_busy_random_case();
+  int  ports[$];
+  int  mbps[$];
+  int  sites[$];
+  int  siblings[$];
+  real fraction[$];
+  real scale;
+  bit  enough;
+  do begin
+    int all[$];
+    int total = 0;
+    for (int p = 0; p < PORTS; p++) all.push_back(p);
+    all.shuffle();
+    ports    = all[0:$urandom_range(1)];
+    mbps     = {};
+    sites    = {};
+    siblings = {};
+    fraction = {};
+    foreach (ports[i]) begin
+      mbps.push_back($urandom_range(1) ? 25000 : 10000);
+      sites.push_back($urandom_range(2, 3));
+      siblings.push_back($urandom_range(1, 2));
+      fraction.push_back(real'($urandom_range(50, 95)) / 100.0);
+      total += mbps[i] * (2 * (sites[i] - 1) + siblings[i] + 1);
+    end
+    scale  = svc_offer_scale(total);
+    enough = 1;
+    foreach (ports[i]) begin
+      real site    = real'(mbps[i]) / real'(sites[i]);
+      real shaped  = fraction[i] * site / real'(siblings[i] + 1);
+      real sibling = (site - shaped) / real'(siblings[i]);
+      real largest = sibling > site / 2.0 ? sibling : site / 2.0;
+      if (scale * real'(mbps[i]) < SVC_OFFER_MARGIN * largest) enough = 0;
+    end
+  end while (!enough);
+
+  foreach (ports[i]) svc_port(ports[i], mbps[i], SVC_BUSY_LIMIT);
+  foreach (ports[i]) begin
+    int chosen[$];
+    for (int s = 16 * ports[i]; s < 16 * ports[i] + 16; s++) chosen.push_back(s);
+    chosen.shuffle();
+    chosen = chosen[0:sites[i]-1];
+    foreach (chosen[k]) begin
+      int services[$];
+      for (int v = 4 * chosen[k]; v < 4 * chosen[k] + 4; v++) services.push_back(v);
+      services.shuffle();
+      services = services[0:(k == 0 ? siblings[i] : 1)];
+      svc_busy_site(chosen[k], services, sites[i], k == 0 ? fraction[i] : 0.0);
+    end
+  end
+endtask
+
+// Offers scaled to fit the ingress, each well above the queue's fluid rate
+task automatic svc_busy_offers();
+  int  total = 0;
+  real scale;
+  foreach (svc_offer_mbps[i]) total += svc_offer_mbps[i];
+  scale = svc_offer_scale(total);
+  foreach (svc_offer_mbps[i]) begin
+    real fluid = bqt_shares_rate(SHARES_QUEUE, svc_queue[i]);
+    svc_offer_mbps[i] = int'(scale * real'(svc_offer_mbps[i]));
+    if (bytes_per_cycle(svc_offer_mbps[i]) < SVC_OFFER_MARGIN * fluid) begin
+      tb_error($sformatf("shaped_services setup: queue %0d offered %.3f Gb/s against a fluid rate of %.3f",
+                         svc_queue[i], real'(svc_offer_mbps[i]) / 1000.0, to_gbps(fluid)));
+    end
+  end
+  $display("[%0d] shaped_services: each queue offered %.1f%% of its port's line rate", cycle, 100.0 * scale);
+endtask
+
 task automatic svc_setup();
   case (svc_case)
     "fixed": begin
@@ -206,6 +309,19 @@ task automatic svc_setup();
       svc_site(site, {4 * site, 4 * site + 1, 4 * site + 2}, {7.917, 0.0, 0.0});
     end
     "random": svc_random_case();
+    "busy": begin
+      svc_port(8, 10000, SVC_BUSY_LIMIT);
+      svc_busy_site(133, {533, 534}, 3, 0.0, 2);
+      svc_busy_site(138, {553, 554}, 3, 0.0, 2);
+      svc_busy_site(143, {573, 574}, 3, SVC_BUSY_FRACTION, 2);
+    end
+    "busy_fast": begin
+      svc_port(13, 25000, SVC_BUSY_LIMIT);
+      svc_busy_site(209, {836, 837}, 3, 0.0);
+      svc_busy_site(214, {858, 856}, 3, 0.0);
+      svc_busy_site(220, {881, 883}, 3, SVC_BUSY_FRACTION);
+    end
+    "busy_random": svc_busy_random_case();
     default: tb_error($sformatf("shaped_services: unknown case %s", svc_case));
   endcase
 endtask
@@ -326,24 +442,77 @@ endtask
 // At quanta of 9,216 bytes a 144,000-cycle span holds only about 18 turns
 // of a 3.5 Gb/s service, and where the span cuts the turns moves a share by
 // several percent. A turn sends at most Q + M - 1 bytes (section 6.6 of the
-// specification), so each unshaped sibling is held to 2% of its fluid share
-// or one turn and one more frame, whichever is larger, scaled to wire bytes.
-// Only a longer span makes the 2% of the requirement the limit.
-task automatic svc_check_unshaped(input int service, input longint from, input longint to);
-  int     port  = site_port[service_site[service]];
-  real    fluid = bqt_shares_rate(SHARES_SERVICE, service);
-  real    mean  = svc_mean_length();
-  real    turn  = real'(SVC_QUANTUM + 2 * MAX_FRAME) * (mean + real'(overhead_of[port])) / mean;
-  real    tolerance;
-  real    sent  = 0;
+// specification), so each unshaped sibling and each site is held to 2% of
+// its fluid share or one turn and one more frame, whichever is larger,
+// scaled to wire bytes. Only a longer span makes the 2% of the requirement
+// the limit.
+function automatic real svc_share_limit(input int port, input real fluid, input longint cycles);
+  real mean  = svc_mean_length();
+  real turn  = real'(SVC_QUANTUM + 2 * MAX_FRAME) * (mean + real'(overhead_of[port])) / mean;
+  real limit = turn / (fluid * real'(cycles));
+  return limit < SVC_SHARE_TOLERANCE ? SVC_SHARE_TOLERANCE : limit;
+endfunction
+
+task automatic svc_sent(input int service, input longint from, input longint to, output real sent);
   longint at[$];
   int     bytes[$];
   svc_starts(service, from, to, at, bytes);
+  sent = 0;
   foreach (bytes[i]) sent += real'(bytes[i]);
-  tolerance = turn / (fluid * real'(to - from));
-  if (tolerance < SVC_SHARE_TOLERANCE) tolerance = SVC_SHARE_TOLERANCE;
+endtask
+
+task automatic svc_check_unshaped(input int service, input longint from, input longint to);
+  int  port      = site_port[service_site[service]];
+  real fluid     = bqt_shares_rate(SHARES_SERVICE, service);
+  real tolerance = svc_share_limit(port, fluid, to - from);
+  real sent;
+  svc_sent(service, from, to, sent);
   check_share($sformatf("unshaped service %0d of port %0d (limit %.2f%%)", service, port, 100.0 * tolerance),
               sent / real'(to - from), fluid, tolerance, 1'b1);
+endtask
+
+// Each site keeps its quantum's share of the port, whatever its shaped
+// service leaves to its siblings
+task automatic svc_check_site(input int site, input longint from, input longint to);
+  int  port      = site_port[site];
+  real fluid     = bqt_shares_rate(SHARES_SITE, site);
+  real tolerance = svc_share_limit(port, fluid, to - from);
+  real total     = 0;
+  foreach (svc_queue_of[v]) begin
+    real sent;
+    if (service_site[v] != site) continue;
+    svc_sent(v, from, to, sent);
+    total += sent;
+  end
+  check_share($sformatf("site %0d of port %0d (limit %.2f%%)", site, port, 100.0 * tolerance),
+              total / real'(to - from), fluid, tolerance, 1'b1);
+endtask
+
+// Span in which one turn and one more frame are within 2% of the least
+// fluid share of a busy site or an unshaped service, in whole window steps
+task automatic svc_busy_span(inout int span);
+  int  ports[$];
+  real fluids[$];
+  real most = 0;
+  foreach (svc_sites[i]) begin
+    ports.push_back(site_port[svc_sites[i]]);
+    fluids.push_back(bqt_shares_rate(SHARES_SITE, svc_sites[i]));
+  end
+  foreach (svc_unshaped[i]) begin
+    ports.push_back(site_port[service_site[svc_unshaped[i]]]);
+    fluids.push_back(bqt_shares_rate(SHARES_SERVICE, svc_unshaped[i]));
+  end
+  foreach (fluids[i]) begin
+    real cycles;
+    if (fluids[i] <= 0) begin
+      tb_error("shaped_services setup: a busy site or an unshaped service has no fluid share");
+      continue;
+    end
+    cycles = svc_share_limit(ports[i], fluids[i], 1) / SVC_SHARE_TOLERANCE;
+    if (cycles > most) most = cycles;
+  end
+  span = SVC_WINDOW_STEP * int'($ceil(most / real'(SVC_WINDOW_STEP)));
+  if (span < SVC_BUSY_SPAN_LEAST) span = SVC_BUSY_SPAN_LEAST;
 endtask
 
 // ==========================================================================
@@ -353,6 +522,8 @@ endtask
 task automatic test_shaped_services();
   int     span   = 144_000;
   int     settle = 15_000;
+  bit     busy;
+  bit     span_given;
   longint t_begin;
   longint t_end;
   longint wire_start[PORTS];
@@ -360,15 +531,20 @@ task automatic test_shaped_services();
 
   void'($value$plusargs("SVC_CASE=%s", svc_case));
   void'($value$plusargs("SVC_LENGTHS=%s", svc_lengths));
-  void'($value$plusargs("SVC_SPAN=%d", span));
+  span_given = $value$plusargs("SVC_SPAN=%d", span);
+  busy       = svc_case == "busy" || svc_case == "busy_fast" || svc_case == "busy_random";
   void'($value$plusargs("SVC_SETTLE=%d", settle));
   if (svc_lengths != "imix" && svc_lengths != "uniform") begin
     tb_error($sformatf("shaped_services: unknown lengths %s", svc_lengths));
     return;
   end
-  if (max_cycles < longint'(span + settle) + 300_000) max_cycles = longint'(span + settle) + 300_000;
-  $display("shaped_services: case %s, %s lengths, span %0d cycles from %0d after the offer starts", svc_case,
-           svc_lengths, span, settle);
+  if (busy && !span_given) begin
+    $display("shaped_services: case %s, %s lengths, span from the least share, from %0d after the offer starts",
+             svc_case, svc_lengths, settle);
+  end else begin
+    $display("shaped_services: case %s, %s lengths, span %0d cycles from %0d after the offer starts", svc_case,
+             svc_lengths, span, settle);
+  end
 
   topology_defaults();
   shape_defaults();
@@ -389,6 +565,16 @@ task automatic test_shaped_services();
                          svc_shaped[i], to_gbps(fluid), to_gbps(register_rate(shape_pir[node]))));
     end
   end
+
+  // Offers and span of several busy sites
+  if (busy) begin
+    svc_busy_offers();
+    if (!span_given) begin
+      svc_busy_span(span);
+      $display("[%0d] shaped_services: span %0d cycles", cycle, span);
+    end
+  end
+  if (max_cycles < longint'(span + settle) + 300_000) max_cycles = longint'(span + settle) + 300_000;
 
   // Offer
   egress_logging = 1;
@@ -440,6 +626,7 @@ task automatic test_shaped_services();
 
   foreach (svc_shaped[i]) svc_check_shaped(svc_shaped[i], t_begin, t_end);
   foreach (svc_unshaped[i]) svc_check_unshaped(svc_unshaped[i], t_begin, t_end);
+  foreach (svc_sites[i]) svc_check_site(svc_sites[i], t_begin, t_end);
 
   // Every admitted frame leaves, checked by the model
   svc_offering = 0;
