@@ -193,9 +193,7 @@ CLS_LONG_table_writes    := table_writes 2 +TABLE_WRITES=400
 CLS_LONG_policer_bounds  := policer_bounds 1 +BOUND_CYCLES=2000000 +BOUND_RATE_WINDOW=360000
 
 # Tests that fail today and are listed in the known issues
-KNOWN_FAIL        := top_shaping_1 top_shaped_services_busy_1 top_shaped_services_busy_2 \
-                     top_shaped_services_busy_fast_1 top_shaped_services_busy_random_3 \
-                     top_shaped_services_busy_random_4
+KNOWN_FAIL        := top_shaping_1
 
 UNIT_NAMES := $(patsubst UNIT_%,%,$(filter UNIT_%,$(.VARIABLES)))
 LONG_NAMES := $(patsubst LONG_%,%,$(filter LONG_%,$(.VARIABLES)))

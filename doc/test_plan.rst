@@ -129,7 +129,7 @@ are named by their Makefile entry.
        (services shaped to 0.5, 2 and 3 Gb/s beside unshaped siblings at
        quanta of 9,216 bytes, frames of 64 to 1,518 bytes),
        ``top_shaped_services_busy_*`` (a shaped service beside other busy
-       sites of its port, known failures), ``unit_shp``, ``shaping`` in
+       sites of its port), ``unit_shp``, ``shaping`` in
        ``make long``
      - Shaper conformance changes, DWRR turn ends
 
@@ -507,8 +507,7 @@ Review.
        bytes), ``top_shaped_services_busy_fast_1`` (25 Gb/s port, three sites
        of two services, the shaped service at 89% of its 4.167 Gb/s share),
        ``top_shaped_services_busy_random_3`` and ``_4`` (ports, sites and
-       rates drawn by seed). All five fail on this release (Bequia-TM Known
-       Issues)
+       rates drawn by seed)
    * - Ports at line rate while preloaded backlogs drain with no arrivals.
        Every priority is paused while each queue is loaded with its fluid
        share of the time it is measured after the release, plus two DWRR
