@@ -15,50 +15,40 @@ known failure still runs in ``make test``, which counts it apart.
 
    * - Issue
      - Reason and status
-   * - Shaped nodes miss three 100 us windows across their rate rewrites
-     - ``top_shaping_1`` fails (known failure). Three windows across a rate
-       rewrite are further from the rate than the requirement's one maximum
-       frame (1,538 bytes). Both causes were traced decision by decision, and
-       both are waits that section 7.3 of the specification allows for.
-       Site 0, rewritten from 1.0 to 0.4 Gb/s under traffic with a burst of
-       one frame, sent 10,766 bytes in the window from cycle 77,400, 1,567
-       above the test's highest figure for any change point. An express
-       frame had taken its port's PIR bucket negative, and the port was not
-       ready for about 430 cycles while site 0 conformed with its FIFOs
-       empty. That wait holds 144 bytes at the old rate and 48 at the new,
-       and the window across the drop keeps the difference. Section 7.3
-       allows r times the wait, about 150 bytes, above its 1,560. Service 64,
-       rewritten from 0.5 to 1.5 Gb/s, sent 1,676 and 1,673 bytes less than
-       allowed for in two windows across its rewrite. Its site is unshaped
-       and is never owed a turn, and the service's owed turns act only
-       within its site's turns. It conformed again just after its site's
-       turn ended and waited about 1,160 cycles for the next site's turn of
-       48 frames, 620 bytes at 1.5 Gb/s, which section 7.3 allows as a wait
-       behind another node's decision. Meeting the requirement in these cases
-       would take a port PIR bucket that never holds back a conforming site
-       and owed turns that reach a service's parent. Neither is in this
+   * - A shaped site misses one 100 us window across its rate rewrite
+     - ``top_shaping_1`` fails (known failure). Site 0, rewritten from 1.0 to
+       0.4 Gb/s under traffic with a burst of one frame, sent 10,766 bytes
+       in the window from cycle 77,400, 1,567 above the test's highest
+       figure for any change point, against the requirement's one maximum
+       frame (1,538 bytes). The cause was traced decision by decision. An
+       express frame had taken its port's PIR bucket negative, and the port
+       was not ready for about 430 cycles while site 0 conformed with its
+       FIFOs empty. That wait holds 144 bytes at the old rate and 48 at the
+       new, and the window across the drop keeps the difference. Section 7.3
+       of the specification allows r times the wait, about 150 bytes, above
+       its 1,560. Meeting the requirement here would take a port PIR bucket
+       that never holds back a conforming site, which is not in this
        release. Every other window of the six shaped nodes meets the
-       requirement (worst 1,440 bytes away from a rewrite), and every DWRR
-       share is within 2% of the fluid computation (queues 1.00%, services
-       1.59%).
-   * - Shaper misses the clock by 57 ps in full-size synthesis
-     - ``make synth`` of the release 1.4 RTL meets the clock at the slow
-       corner with ideal wires in every unit but the shaper, which misses it
-       by 57 ps at three endpoint bits, on the path from the port bucket
-       refresh's select register through the 16-port select of the settings
-       and levels and the refresh adders into ``b_room``. The layout estimate
-       of the same run, which counts the clock tree, meets the clock with
-       23 ps to spare on the same path. The shaper's RTL is that of release
-       1.1. Its worst slack was -125, +140 and +153 ps in the runs of that
-       release, +54 ps in release 1.2 and -8 ps in release 1.3, and +22 ps in
-       a run of an intermediate state of this release's scheduler, because
-       synthesis trades spare time for area and a unit's worst slack moves
-       by about 200 ps when any unit changes. One attempt was made at the
-       path (copies of the select register and the port's rate and burst
-       selected a cycle ahead). It reached +63 ps but moved a rate write's
-       effect one cycle past the window of section 8 of the specification,
-       which ``unit_shp`` caught, so it was not kept. The shaper's layout at
-       the layout configuration meets the clock with +493 ps (``make pnr``).
+       requirement (worst 1,440 bytes, service 64 away from its rewrite),
+       and every DWRR share is within 2% of the fluid computation (queues
+       1.60%, services 1.59%, sites 0.67%).
+   * - Shaper's port bucket refresh has little margin in full-size synthesis
+     - ``make synth`` of the release 1.5 RTL meets the clock at the slow
+       corner with ideal wires in every unit, the shaper with 148 ps to
+       spare. The layout estimate of the same run, which counts the clock
+       tree, meets it with only 5 ps to spare, on the shaper's path from the
+       port bucket refresh's select register through the 16-port select of
+       the settings and levels and the refresh adders. The shaper's RTL is
+       that of release 1.1. Its worst slack was -125, +140 and +153 ps in the
+       runs of that release, +54 ps in release 1.2, -8 ps in release 1.3 and
+       -57 ps in release 1.4, because synthesis trades spare time for area
+       and a unit's worst slack moves by 200 ps or more when any unit
+       changes. One attempt was made at the path (copies of the select
+       register and the port's rate and burst selected a cycle ahead). It
+       reached +63 ps but moved a rate write's effect one cycle past the
+       window of section 8 of the specification, which ``unit_shp`` caught,
+       so it was not kept. The shaper's layout at the layout configuration
+       meets the clock with +493 ps (``make pnr``).
    * - Ranks by rate, reasoned rather than proven fair
      - The port pick ranks ready ports by frame rate (section 6.3 of the
        specification) and the dequeue engine ranks hungry ports by read rate
@@ -128,8 +118,11 @@ known failure still runs in ``make test``, which counts it apart.
        ``top_sched_work_1``, and by an assertion that every child marked was
        searched by the decision that marks it and by no search since. A
        child is owed at most two turns, so a child whose rate is close to its
-       DWRR share can still wait for the pointer. A service's owed turns act
-       only within its site's turns (see the item on ``top_shaping_1``).
+       DWRR share can still wait for the pointer. The visits of a site for
+       its owed services are checked decision by decision at the site stage
+       by ``unit_sched_site``, and the service stage's part of them (only
+       owed services picked, in their excess state) only through the rates
+       of ``top_shaped_services_busy_*``.
        ``top_sched_work_1`` uses quanta of 256 bytes. With quanta of 9,216 its
        sites were 4.48% from their fluid shares in a 36,000-cycle window,
        before and after the owed turns, which was run only in a copy of the
@@ -176,8 +169,10 @@ known failure still runs in ``make test``, which counts it apart.
        requirement's figure: 1 of 366 in ``top_shaped_sites_1`` and ``_2``
        (1,690 bytes over), 2 of 366 in ``top_shaped_nested_1`` and ``_2``
        (2,214 bytes short), none in the three CI runs of
-       ``top_shaped_services``, and 6 and 8 of 781 in the two long runs of
-       that test (worst 1,892 bytes short). These windows were not traced
+       ``top_shaped_services``, 6 and 8 of 781 in the two long runs of that
+       test (worst 1,892 bytes short), and 6 of 4,584 in the five runs of
+       ``top_shaped_services_busy_*`` (worst 1,629 bytes over, all on
+       25 Gb/s ports). These windows were not traced
        one by one. Each is inside the allowance of section 7.3.
        ``top_shaped_siblings_1`` holds every window to 1,538 bytes. It passes
        at its seed, but across seeds 1 to 20 on this release it fails 9
@@ -194,20 +189,6 @@ known failure still runs in ``make test``, which counts it apart.
        both mark no site there), so the windows near 1,538 bytes follow the
        run's phase rather than the owed turns. The test passes under
        Verilator in ``make coverage`` as well.
-   * - A shaped service waits out a sibling site's turn
-     - Owed turns are kept at each level, so a service's owed turns act
-       only within its site's turns. When the PIR bucket of a shaped service
-       refills while another site of its port holds the port's DWRR pointer,
-       the service waits for that site's turn to end, up to a site quantum
-       and a frame of line time (about 8.6 us at 10 Gb/s with quanta of
-       9,216 bytes). Its bucket fills to its burst meanwhile and the rest of
-       the tokens are lost. Section 7.3 counts the wait behind another node's
-       decision but does not bound it. Service 64 of ``top_shaping_1`` misses
-       two windows this way (traced), and the random case of
-       ``top_shaped_services`` places one site on each port for this reason.
-       No test measures the miss with shaped services under several busy
-       sites. Owing a site a turn for the owed turns of its services would
-       change the site shares of section 6.3 and is not in this release.
    * - Service bound checked at small frames only
      - The service bound of section 6.6 is checked at 64 and 65 bytes only,
        because at 1,518 bytes and above the buffer cannot hold a frame for
@@ -273,8 +254,7 @@ known failure still runs in ``make test``, which counts it apart.
        rate of its 25 Gb/s port of 64-byte frames (3.0% slow). Its other
        ports and every round of ``top_drain_2`` stay at line rate with m19
        planted, because ports of longer frames hold enough waiting
-       descriptors to cover the sweep's repair. Each port has one site, so a
-       shaped service never waits out a sibling site's turn in this test.
+       descriptors to cover the sweep's repair.
    * - Port pick unit test holds its inputs still
      - ``unit_sched_port`` changes waiting counts, pause, work and credit
        rates only while every port is disabled, so it checks readiness,

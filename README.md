@@ -6,8 +6,8 @@ SystemVerilog for one core clock of 360 MHz on ASAP7. The behaviour at its
 ports and registers is specified in the Bequia-TM Interface Specification in
 `doc/`.
 
-This is release 1.4, which the revision field of the ID register reports as
-major 1, minor 4. It has every feature of the requirements. The figures it
+This is release 1.5, which the revision field of the ID register reports as
+major 1, minor 5. It has every feature of the requirements. The figures it
 misses and the checks it leaves out are listed in the Bequia-TM Known Issues.
 
 The units of `bqt_top` and their connections are shown below. Not drawn are
@@ -141,10 +141,11 @@ long` runs the full-length tests, which `make test` runs in shortened form.
 | Four 25 Gb/s ports at 1,518, 9,216 and mixed sizes, 200,000-cycle window | every port within 0.5% | within 0.002% | `long` (`line_rate_large`, `line_rate_large_mixed`) |
 | Four 25 Gb/s ports offered exactly their line rate at 64 and 65 bytes over 12 placements, and 10% above it over eight, 200,000-cycle window (100,000 at 65 bytes above line rate) | every port within 0.5%, its MAC not idle while its frames wait | every port at 25.000 Gb/s in every placement, no idle cycle while a frame waited | `long` (`line_rate_exact_quad_64`, `line_rate_exact_quad_65`, `line_rate_exact_quad_over_64`, `line_rate_exact_quad_over_65`) |
 | Service bound of the specification, 16 ports at 64 bytes | 13,716 bytes | longest gap 4,032 bytes | `test` (`top_line_rate_4`) |
-| DWRR shares against the fluid model | within 2% | queues within 1.00%, services 1.59%, sites 0.67% | `test` (`top_shaping_1`) |
-| Shaped nodes over every 100 us window | within 1% or one frame | 3 of 1,932 windows missed across rate rewrites (known issue), site 0 1,567 bytes over and service 64 1,676 and 1,673 bytes short against 1,538, worst 1,440 bytes away from rewrites | `test` (`top_shaping_1`) |
+| DWRR shares against the fluid model | within 2% | queues within 1.60%, services 1.59%, sites 0.67% | `test` (`top_shaping_1`) |
+| Shaped nodes over every 100 us window | within 1% or one frame | 1 of 1,932 windows missed across a rate rewrite (known issue), site 0 1,567 bytes over against 1,538, worst 1,440 bytes elsewhere | `test` (`top_shaping_1`) |
 | Shaped services beside unshaped siblings, quanta of 9,216 bytes | within 1% or one frame per window, siblings within 2% | 2.004, 0.511 and 2.977 Gb/s against 2, 0.5 and 3, none of 300 windows missed (worst 1,430 bytes), siblings within 1.43%; other seeds miss (known issue) | `test` (`top_shaped_siblings_1`) |
 | Services shaped at 3.0, 2.0, 0.5 and 7.917 Gb/s and at random rates beside unshaped siblings, quanta of 9,216 bytes, every queue offered its port's line rate, IMIX and 64 to 1,518-byte lengths | within 1% or one frame per window | none of 366 windows beyond one frame (worst 1,526 bytes), each span within one frame, ports at line rate | `test` (`top_shaped_services_18`, `top_shaped_services_2`, `top_shaped_services_6`) |
+| Services shaped at 89% of their share beside one unshaped sibling, with two other busy sites on a 10 Gb/s port (IMIX and 64 to 1,518 bytes) and a 25 Gb/s port, and at 50% to 95% of their share beside one or two siblings at random, quanta of 9,216 bytes | within 1% or one frame per window, siblings and sites within 2% of the fluid computation | every shaped service within 0.11% of its PIR (the 10 Gb/s case at 1.482 and 1.483 Gb/s against 1.4833, every window within 1,538 bytes), 6 of 4,584 windows beyond one frame (worst 1,629 bytes, inside the wait that section 7.3 allows, known issue), siblings within 1.38%, sites within 0.46%, ports at line rate | `test` (`top_shaped_services_busy_1`, `_busy_2`, `_busy_fast_1`, `_busy_random_3`, `_busy_random_4`) |
 | Sites shaped at 3.0, 2.0 and 7.2 Gb/s and at random rates beside unshaped sibling sites, as above | within 1% or one frame per window | 1 of 366 windows beyond one frame (1,690 bytes, inside the wait that section 7.3 allows, known issue), each span within one frame | `test` (`top_shaped_sites_1`, `top_shaped_sites_2`) |
 | Sites shaped over services shaped at the same rate (3.0 and 5.0 Gb/s) and a 2.0 Gb/s site over two 1.5 Gb/s services, beside unshaped sites, as above | within 1% or one frame per window | 2 of 366 windows beyond one frame (2,214 bytes short, inside the wait that section 7.3 allows, known issue), each span within 0.32% | `test` (`top_shaped_nested_1`, `top_shaped_nested_2`) |
 | Preloaded backlogs draining with no arrivals, one peak-shaped service of 0.1 to 2 Gb/s beside unshaped siblings on each of 1, 10 and 25 Gb/s ports, 64 to 256-byte frames | every port within 0.5%, shaped services within one frame per window | every port at line rate (0.000%) with no idle cycle over 10 rounds, no shaped window beyond its allowance. Unshaped siblings, held to 2% or one DWRR turn in their window, were within 2.51% (a 1 Gb/s port's service over 400 us, limit 4.64%) | `test` (`top_drain_1`, `top_drain_2`) |
@@ -162,25 +163,26 @@ long` runs the full-length tests, which `make test` runs in shortened form.
 | Lossless incast at 25, 10 and 1 Gb/s with a 4 us upstream response, lossy classes overflowing | no lossless drop | none, headroom high-water at most 300 of 442 cells | `test` (`top_lossless_1`) |
 | Sync frame wait beyond the frame in progress | at most 120 cycles | every sync frame inside the bound, least slack 163 cycles | `test` (`top_express_1`) |
 | Post-reset sweep | at most 8,400 cycles | `s_axis_tready` high after 8,196 cycles, STATUS.ready read set by 8,210 | `test` (`top_reset_sweep_1`) |
-| Whole design | none, size reported | 591,653 cells, 731 macros, 0.63 mm2 | `synth` |
-| Setup at 2.777 ns, ideal wires, every unit | 0 ps or more (project aim +100 ps) | -57 ps in the shaper's port bucket refresh (known issue), +26 ps (scheduler, in its port stage, below the aim), +139 ps (register unit), +190 ps (admission), +238 ps or more elsewhere | `synth` |
-| Setup at 2.777 ns, layout estimate with clock tree | 0 ps or more | +23 ps | `synth` |
+| Whole design | none, size reported | 614,099 cells, 731 macros, 0.63 mm2 | `synth` |
+| Setup at 2.777 ns, ideal wires, every unit | 0 ps or more (project aim +100 ps) | +119 ps (scheduler, in its site pick), +148 ps (shaper), +241 ps (admission), +493 ps or more elsewhere | `synth` |
+| Setup at 2.777 ns, layout estimate with clock tree | 0 ps or more | +5 ps, in the shaper's bucket refresh | `synth` |
 | Proofs | every task passes | 7 of 7, allocator, link table, list order and head views (one and two services) unbounded, at four cells and four queues | `formal` |
 | Drawn one-line faults (deliberate test bugs in copies of the RTL) | each killed, proved equivalent or waived, at most two waived | 76 rows, all run together: 65 killed, 11 proved equivalent, none waived, none open. m19, m73, m74, m75 and m79, open rows of release 1.4, are killed by `top_drain_1`, `unit_sched_elig` and `unit_sched_site`. m11 and m13, waived since release 1.0, are proved equivalent, as is m80 (m11, m13 and m80 at 2 ports only, known issue). m80 and m81 return m29 and m30 of release 1.0, which left the table with their lines while their logic stayed. m81 is killed | `mutants` |
 | Routing of the eight units at the layout configuration | every net routed, no router DRC violation | none unrouted, no violation (the dequeue engine from the release 1.3 run and five units from the release 1.2 run, not repeated) | `pnr` |
 | Setup and hold at 2.777 ns and the APB clock, WC and BC corners | 0 ps or more | setup +493 ps (shaper, WC), hold +8 ps (cell buffer, BC) at worst, both from the release 1.2 run, not repeated | `pnr` |
 | Shaper cells at the layout configuration | under 40,000 | 37,264 entering the floorplan, 39,679 after layout (release 1.2 run, not repeated) | `pnr` |
 | Routed netlist equal to its RTL, with every unknown value held to the RTL | proven for every unit | 8 of 8 (one from the release 1.3 run and five from the release 1.2 run, not repeated) | `pnr` |
-| Full-size synthesized netlist in the top-level testbench, from unknown state | passes one top-level test | `top_smoke_1` passes (331 s with other runs loading the machine, peak 1.8 GB) | `gate` (`GATE_TEST`) |
+| Full-size synthesized netlist in the top-level testbench, from unknown state | passes one top-level test | `top_smoke_1` passes (97 s with other runs loading the machine, peak 1.8 GB) | `gate` (`GATE_TEST`) |
 | Full-size synthesized top leaves reset from unknown state | every control output known | every output but `m_axis_tdata` at its reset value while its reset is asserted (83 core and 9 APB edges), and known on every edge after the reset synchronizers (8,299 core and 2,249 APB edges), 10 of 10 output groups | `gate-reset` |
 | RTL lines and branches under Verilator | 90% each | 99.2% and 98.3% | `coverage` |
 | Cover points of the test plan | every point hit | 83 of 83 in the same run | `coverage` |
 
-`make pnr` laid out the scheduler and the register unit from the release 1.4
+`make pnr` laid out the scheduler and the register unit from the release 1.5
 RTL. The other six units were not laid out again, because their RTL is that
 of the release they were laid out for (the dequeue engine 1.3, the others
 1.2) apart from the ID constant of the shared package, which only the
-register unit reads. Every unit was routed with no router DRC violation, no
+register unit reads. No layout of this release needs an ECO or a metal
+change. Every unit was routed with no router DRC violation, no
 setup or hold slack was negative at either corner, and every routed unit was
 proven equal to its RTL with every unknown value held to the RTL. The
 following table gives each unit's figures, those of bqt_deq from the release
@@ -191,28 +193,29 @@ the release 1.2 run.
 |---|---|---|---|
 | bqt_calloc | +801 / +975 | +40 / +34 | 3,739 / 3,861 |
 | bqt_cbuf | +1,577 / +1,774 | +34 / +8 | 3,178 / 7,458 |
-| bqt_sched | +678 / +894 | +51 / +23 | 20,904 / 22,344 |
-| bqt_regs | +1,229 / +1,603, pclk +3,428 / +3,727 | +66 / +20, pclk +65 / +31 | 20,981 / 23,140 |
+| bqt_sched | +704 / +923 | +51 / +22 | 21,254 / 22,869 |
+| bqt_regs | +1,200 / +1,700, pclk +3,450 / +3,742 | +67 / +17, pclk +60 / +31 | 21,018 / 23,166 |
 | bqt_adm | +722 / +926 | +51 / +11 | 32,466 / 40,963 |
 | bqt_deq | +954 / +1,488 | +55 / +31 | 35,029 / 42,475 |
 | bqt_qm | +1,050 / +1,494 | +57 / +24 | 38,490 / 41,727 |
 | bqt_shp | +493 / +1,261 | +52 / +20 | 37,264 / 39,679 |
 
 The following table gives the cells, macros and worst slack per unit of the
-release 1.4 RTL from one `make synth` run, with ideal clocks and wires by
-fan-out. Synthesis trades spare time for area, so these slacks move by up to
-about 200 ps from one run to the next.
+release 1.5 RTL from one `make synth` run, with ideal clocks and wires by
+fan-out. Synthesis trades spare time for area, so a unit's slack can move by
+200 ps or more when any unit changes. A run of the same RTL repeats its
+figures.
 
 | Unit | Cells | Macros | Area (um2, with macros) | Worst slack (ps) |
 |---|---|---|---|---|
-| bqt_adm | 54,567 | 38 | 41,001 | +190 |
-| bqt_calloc | 5,134 | 24 | 7,395 | +238 |
-| bqt_cbuf | 19,184 | 128 | 355,047 | +1,532 |
-| bqt_qm | 40,994 | 124 | 89,724 | +856 |
-| bqt_sched | 237,704 | 44 | 42,529 | +26 |
-| bqt_shp | 116,865 | 222 | 35,786 | -57 |
-| bqt_deq | 99,074 | 7 | 16,347 | +287 |
-| bqt_regs | 17,759 | 144 | 42,481 | +139 |
+| bqt_adm | 54,243 | 38 | 41,001 | +241 |
+| bqt_calloc | 5,135 | 24 | 7,398 | +625 |
+| bqt_cbuf | 19,319 | 128 | 355,051 | +1,363 |
+| bqt_qm | 40,958 | 124 | 89,727 | +797 |
+| bqt_sched | 258,796 | 44 | 46,100 | +119 |
+| bqt_shp | 117,516 | 222 | 35,827 | +148 |
+| bqt_deq | 99,712 | 7 | 16,345 | +493 |
+| bqt_regs | 18,047 | 144 | 42,480 | +516 |
 
 A unit owns the paths that end in it. The layout estimate's latest path runs
 inside the shaper's bucket refresh.
