@@ -637,6 +637,11 @@ cycles. The points are listed in the following table.
        levels and the causes ``skipped``, ``spent`` and ``emptied``
      - A turn passed over without credit, ended by the deficit reaching zero
        or below, or ended by the child becoming empty in its excess state
+   * - Owed turns and visits
+     - ``bqt_sched_site_cov_out_of_turn``, ``bqt_sched_service_cov_out_of_turn``,
+       ``bqt_sched_owed_cov_spare``, ``bqt_sched_site_cov_owed_visit``
+     - A site or service served ahead of its parent's pointer, a child owed
+       a second turn, and a site visited for its owed services
    * - Shaper conformance changes
      - ``bqt_tb_cov_<node>_<rate>_<edge>`` for the port, site and service
        CIR and PIR states, and ``bqt_tb_cov_express_cap_rise`` and
