@@ -643,24 +643,35 @@ child that is owed a turn and is the first eligible child from the pointer
 takes its turn at the pointer, which leaves its owed turns unchanged.
 
 A service's owed turns also act while other sites hold its port's pointer. A
-site that is not owed a turn itself is visited ahead of the port's pointer,
-in the same order as the sites that are owed a turn, when one of its services
-that is owed a turn is eligible and the site's deficit is positive. A visit
-serves only the site's eligible services that are owed a turn, taken from the
-site's pointer as above, each in its excess state. The frame is taken from
-the site's deficit as well, but a visit ends no turn of the site unless the
-site becomes empty, and it leaves the port's pointer and the site's owed
-turns unchanged. A visit that finds no such service serves nothing and is
-counted in VMISS. A service counts for visits at most 70 cycles after it is
-owed a turn, holds a frame and conforms, or after the last decision at its
-site if that is later, plus one cycle for each access to SERVICE_PARENT in
-that time.
+site that is eligible but not owed a turn itself is visited ahead of the
+port's pointer, in the same order as the sites that are owed a turn, when
+one of its services that is owed a turn is eligible and the site's deficit
+is positive. A visit serves only the site's eligible services that are owed
+a turn, taken from the site's pointer as above, each in its excess state.
+The frame is taken from the site's deficit as well, and that is the only
+change a visit makes at the site's level. It ends no turn of the site and
+adds no quantum, even when the site becomes empty, and it leaves the port's
+pointer and the site's owed turns unchanged. A site whose deficit a visit
+leaves at zero or below is passed over at its next turn, which costs that
+decision.
+
+A service counts for visits at most 70 cycles after it is owed a turn, holds
+a frame and conforms (its PIR bucket is not negative and its PIR rate is not
+zero), or after the commit of the last decision at its site if that is
+later, plus one cycle for each access to SERVICE_PARENT and each visit of any
+site in that time. A visited service that is still owed a turn and conforms
+after its frame counts again from the fourth cycle after the commit. VMISS counts the decisions that
+serve nothing because a site or a visit found no eligible service, and not
+the decisions that pass over a child without credit.
+The deficit of a visited site is positive when its decision starts, and in a
+steady configuration no other decision writes it before the commit, so a
+visit overdraws it by at most one frame.
 
 Each pass of the pointer gives a child at most one turn, either at the
 pointer or owed, so the long-run shares of DWRR are unchanged and a child can
 run at most two turns ahead of the pointer. Visits take their frames from
-the site's deficit and need it positive, so they leave each site its
-quantum's share of its port. A shaped service that needs less than one
+the site's deficit, add no quantum and need the deficit positive, so they
+leave each site its quantum's share of its port. A shaped service that needs less than one
 quantum for each pass of its site's pointer keeps owed turns in hand. It is
 then served as soon as its PIR bucket allows, whichever site holds the port's
 pointer, and does not lose tokens at its burst while the pointers serve its

@@ -361,7 +361,7 @@ them. The counts are seen from *t* + 8, before the next S1 and V1 of the
 port.
 
 A site that is not owed a turn joins its port's waiting candidates in S1
-while its owed work (section 3.2) holds an unpaused priority and its bit of
+while it is eligible, its owed work (section 3.2) holds an unpaused priority and its bit of
 ``credit`` is set. ``credit`` holds one bit per site, set while the site's
 deficit is positive. C2 writes it with every site state write, from the
 deficit written, and it resets to ones because the reset sweep writes a
@@ -369,10 +369,11 @@ positive deficit. The site pick carries each site's own owed flag as data,
 so a waiting pick out of turn whose flag is clear is a visit for owed
 services (``owed_visit``). V2 of a visit takes only the waiting pick, and
 finds no service when no owed service is eligible, which counts as a miss.
-C2 of a visit takes the frame from the site's deficit, ends the site's turn
-only when the site empties, and writes no port pointer, so no site is marked
-by it. The deficit is positive when the visit is picked, because only
-decisions of the same port write it, and the overdraft is at most one frame.
+C2 of a visit takes the frame from the site's deficit, ends no turn of the
+site even when the site empties, and writes no port pointer, so no site is
+marked by it. In a steady configuration the deficit is positive when the
+visit is picked, because only decisions of the same port write it, and the
+overdraft is at most one frame.
 
 A site's work for its owed turns is a bitmap of the sites that hold a frame
 in any service. ``bqt_sched_elig`` keeps it beside the work per priority,
@@ -458,7 +459,11 @@ event.
 The sweep advances one word a cycle from the end of the reset sweep. A cycle
 in which a register access takes the sweep's read port (``sweep_stall``)
 sets nothing from the sweep, and the same word is read again in the next
-cycle. A pass thus takes 64 cycles plus the stalled cycles.
+cycle. In C4 of a visit the word of the visited service is read in place of
+the sweep's word (``reread``), which sets its bits as any sweep read does,
+and the sweep's word waits a cycle. Decisions are a slot apart, so re-reads
+take at most every other cycle. A pass thus takes 64 cycles plus the stalled
+and re-read cycles.
 
 The sets of a cycle are added to a rewrite or a correction of the same site
 in that cycle. A rewrite replaces a correction of the same site in the same
@@ -472,7 +477,9 @@ owed work for one cycle more. The commit clears the owed work of its site
 because the served service's owed turns are not yet known in C1. The sweep
 restores the bits of every service still owed within one pass, and a
 recompute from the other services would cost the service search of V1 its
-timing.
+timing. A visit is followed by the re-read of its service's word, so that a
+visited service that still conforms can be visited again by the port's
+decision after next rather than a pass later.
 
 Sweeps and enqueues leave out the service of a decision in Q, C1 or C2. Its
 queue and shaper state lag the commit by two cycles (section 1.2 and
@@ -532,7 +539,8 @@ following table.
    * - Owed work of the site of a commit
      - Cleared from C2 of the decision, and set again two cycles after the
        sweep's next read of each service still owed, from C4 on for the
-       served service
+       served service. After a visit that read is the re-read in C4, seen
+       from C6
    * - Owed work of a service that becomes owed, or conforms again
      - Two cycles after the sweep's next read of the service, within one
        pass

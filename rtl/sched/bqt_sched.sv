@@ -186,6 +186,7 @@ module bqt_sched
       .queue_stage_service (service_dec.service),
       .commit_stage_valid  (queue_dec.valid && queue_dec.service_found),
       .commit_stage_service(queue_dec.service),
+      .commit_stage_visit  (queue_dec.site_owed_visit),
       .site_rewrite        (site_rewrite),
       .site_work           (site_work),
       .site_frames         (site_frames),

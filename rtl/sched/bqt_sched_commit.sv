@@ -267,12 +267,12 @@ module bqt_sched_commit
   logic [SERVICE_W-1:0] service_excess_ptr;
 
   // A visit for owed services takes its frames from the site's deficit but
-  // ends no turn of the site unless the site empties, so the site's share of
-  // its port stays that of its quantum.
+  // ends no turn of the site, even when the site empties, so the site's share
+  // of its port stays that of its quantum.
   always_comb begin
-    site_turn_end = c2_dec.site_skip ||
-        (c2_dec.site_charge && !c2_dec.site_owed_visit && !deficit_positive(c2_dec.site_deficit)) ||
-        (c2_dec.commit && c2_dec.site_empty);
+    site_turn_end = c2_dec.site_skip || (!c2_dec.site_owed_visit &&
+        ((c2_dec.site_charge && !deficit_positive(c2_dec.site_deficit)) ||
+         (c2_dec.commit && c2_dec.site_empty)));
     site_deficit = site_turn_end ? deficit_next_turn(c2_dec.site_deficit, c2_dec.site_cfg.quantum) :
         c2_dec.site_deficit;
 

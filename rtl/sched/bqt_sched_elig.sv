@@ -42,6 +42,7 @@ module bqt_sched_elig
     input logic          [SERVICE_W-1:0] queue_stage_service,
     input logic                          commit_stage_valid,
     input logic          [SERVICE_W-1:0] commit_stage_service,
+    input logic                          commit_stage_visit,
     input site_rewrite_t                 site_rewrite,
 
     // Bitmaps, with the site of the last commit held apart from its port
@@ -102,7 +103,7 @@ module bqt_sched_elig
   // Sweep sets of conforming services with work
   // ==========================================================================
 
-  logic [   WORD_W-1:0]                sweep_word;
+  logic [   WORD_W-1:0]                sweep_position;
   logic                                sweep_valid;
   logic [    LANES-1:0][NUM_PRIOS-1:0] lane_work_d;
   logic [    LANES-1:0][NUM_PRIOS-1:0] lane_work_q;
@@ -114,7 +115,17 @@ module bqt_sched_elig
   logic [SERVICE_W-1:0]                commit_stage_service_q;
   logic                                commit_stage_valid_qq;
   logic [SERVICE_W-1:0]                commit_stage_service_qq;
+  logic                                commit_stage_visit_q;
+  logic                                commit_stage_visit_qq;
+  logic                                reread;
+  logic [   WORD_W-1:0]                reread_word;
+  logic [   WORD_W-1:0]                sweep_word;
 
+  // The word of a visited service is read again in C4, out of turn, because
+  // its commit cleared the owed work of its site and the service may still
+  // be owed a turn and conform. Decisions are a slot apart, so re-reads take
+  // at most every other cycle and the sweep still advances.
+  assign sweep_word = reread ? reread_word : sweep_position;
   assign sweep_addr = sweep_word;
 
   // A service whose decision is in Q, C1 or C2
@@ -150,7 +161,7 @@ module bqt_sched_elig
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sweep_word              <= '0;
+      sweep_position          <= '0;
       sweep_valid             <= 1'b0;
       lane_work_q             <= '0;
       lane_frames_q           <= '0;
@@ -159,6 +170,10 @@ module bqt_sched_elig
       commit_stage_service_q  <= '0;
       commit_stage_valid_qq   <= 1'b0;
       commit_stage_service_qq <= '0;
+      commit_stage_visit_q    <= 1'b0;
+      commit_stage_visit_qq   <= 1'b0;
+      reread                  <= 1'b0;
+      reread_word             <= '0;
     end else begin
       sweep_valid             <= init_done && !sweep_stall;
       lane_work_q             <= lane_work_d;
@@ -168,8 +183,12 @@ module bqt_sched_elig
       commit_stage_service_q  <= commit_stage_service;
       commit_stage_valid_qq   <= commit_stage_valid_q;
       commit_stage_service_qq <= commit_stage_service_q;
-      if (init_done && !sweep_stall) begin
-        sweep_word <= (32'(sweep_word) == WORDS - 1) ? '0 : sweep_word + 1'b1;
+      commit_stage_visit_q    <= commit_stage_valid && commit_stage_visit;
+      commit_stage_visit_qq   <= commit_stage_visit_q;
+      reread                  <= commit_stage_visit_qq;
+      reread_word             <= WORD_W'(commit_stage_service_qq >> $clog2(LANES));
+      if (init_done && !sweep_stall && !reread) begin
+        sweep_position <= (32'(sweep_position) == WORDS - 1) ? '0 : sweep_position + 1'b1;
       end
     end
   end
@@ -440,7 +459,8 @@ module bqt_sched_elig
 
   bqt_sched_sweep_period :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   init_done && !sweep_stall && 32'(sweep_word) == WORDS - 1 |=> sweep_word == '0)
+                   init_done && !sweep_stall && !reread && 32'(sweep_position) == WORDS - 1 |=>
+                   sweep_position == '0)
   else $error("parent sweep did not wrap");
 
   bqt_sched_enq_during_init :
@@ -448,7 +468,7 @@ module bqt_sched_elig
   else $error("enqueue notice before the scheduler is ready");
 
   bqt_sched_sweep_word_exists :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(sweep_word) < WORDS)
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(sweep_position) < WORDS)
   else $error("parent sweep past its last word");
 
   bqt_sched_enq_service_exists :

@@ -41,6 +41,7 @@ module tb_elig;
   localparam int OWED_FLIP_PERCENT = 50;
   localparam int OWED_C2_PERCENT = 25;
   localparam int OWED_C3_PERCENT = 50;
+  localparam int VISIT_PERCENT = 30;
 
   // Some decisions take a service of the word that the sweep will read in
   // their C3, or one with a sibling owed work in the word read in Q, so that
@@ -77,6 +78,8 @@ module tb_elig;
   localparam int MIN_OWED_C3_HELD = 65;
   localparam int MIN_OWED_ENQ_HELD = 1600;
   localparam int MIN_OWED_SETS_KEPT = 90;
+  localparam int MIN_REREADS = 1500;
+  localparam int MIN_REREADS_OWED = 150;
 
   // ==========================================================================
   // Clock, reset and the unit
@@ -103,6 +106,7 @@ module tb_elig;
   logic          [ SERVICE_W-1:0]             queue_stage_service;
   logic                                       commit_stage_valid;
   logic          [ SERVICE_W-1:0]             commit_stage_service;
+  logic                                       commit_stage_visit;
   site_rewrite_t                              site_rewrite;
   logic          [     SITES-1:0][ PRIOS-1:0] site_work;
   logic          [     SITES-1:0]             site_frames;
@@ -140,6 +144,7 @@ module tb_elig;
       .queue_stage_service (queue_stage_service),
       .commit_stage_valid  (commit_stage_valid),
       .commit_stage_service(commit_stage_service),
+      .commit_stage_visit  (commit_stage_visit),
       .site_rewrite        (site_rewrite),
       .site_work           (site_work),
       .site_frames         (site_frames),
@@ -194,12 +199,14 @@ module tb_elig;
     logic [PRIOS-1:0]      clearable;
     bit                    drop_service;
     bit                    drop_site;
+    bit                    visit;
   } decision_t;
 
   decision_t                        stage_q;
   decision_t                        stage_c1;
   decision_t                        stage_c2;
   decision_t                        stage_c3;
+  decision_t                        stage_c4;
 
   // ==========================================================================
   // Model
@@ -275,6 +282,8 @@ module tb_elig;
   int                               owed_c3_mattered;
   int                               owed_enq_held;
   int                               owed_sets_kept;
+  int                               rereads;
+  int                               rereads_owed;
 
   task automatic fail(string text);
     errors++;
@@ -299,6 +308,15 @@ module tb_elig;
     return (stage_q.valid && stage_q.found && stage_q.service == service) ||
         (stage_c1.valid && stage_c1.found && stage_c1.service == service) ||
         (stage_c2.valid && stage_c2.found && stage_c2.service == service);
+  endfunction
+
+  // A visit's service word is read again in C4 in place of the sweep's word
+  function automatic bit rereading();
+    return stage_c4.valid && stage_c4.found && stage_c4.visit;
+  endfunction
+
+  function automatic int read_word();
+    return rereading() ? stage_c4.service / LANES : model_word;
   endfunction
 
   function automatic bit in_flight(int service);
@@ -506,6 +524,7 @@ module tb_elig;
       service_wraps[decision.service] = passes;
     end
     take_others(decision);
+    decision.visit = decision.found && $urandom_range(99) < VISIT_PERCENT;
     last_q = cycle;
     port_last_q[port] = cycle;
     site_last_q[decision.site] = cycle;
@@ -553,6 +572,7 @@ module tb_elig;
     shown_2  = shown_1;
     shown_1  = nonempty;
 
+    stage_c4 = stage_c3;
     stage_c3 = stage_c2;
     stage_c2 = stage_c1;
     stage_c1 = stage_q;
@@ -623,6 +643,7 @@ module tb_elig;
     queue_stage_service = queue_stage_valid ? SERVICE_W'(stage_q.service) : SERVICE_W'($urandom);
     commit_stage_valid = stage_c1.valid && stage_c1.found;
     commit_stage_service = commit_stage_valid ? SERVICE_W'(stage_c1.service) : SERVICE_W'($urandom);
+    commit_stage_visit = commit_stage_valid ? stage_c1.visit : 1'($urandom);
     site_rewrite = site_rewrite_t'({$urandom, $urandom});
     site_rewrite.valid = stage_c1.valid;
     if (stage_c1.valid) begin
@@ -746,8 +767,8 @@ module tb_elig;
     if (enq_note.valid && int'(parent_read_addr) != enq_queue_plan / SVC_QUEUES) begin
       fail($sformatf("parent read of service %0d for queue %0d", parent_read_addr, enq_queue_plan));
     end
-    if (int'(sweep_addr) != model_word) begin
-      fail($sformatf("sweep reads word %0d, expected %0d", sweep_addr, model_word));
+    if (int'(sweep_addr) != read_word()) begin
+      fail($sformatf("sweep reads word %0d, expected %0d", sweep_addr, read_word()));
     end
     site_ok    = stage_c3.valid && site_pir_ok[stage_c3.site];
     service_ok = stage_c3.valid && stage_c3.found && service_pir_ok[stage_c3.service];
@@ -894,9 +915,9 @@ module tb_elig;
     sweep_landing = init_done && !sweep_stall;
     wrapped = 1'b0;
     if (sweep_landing) begin
-      sweep_word_read = model_word;
+      sweep_word_read = read_word();
       for (int i = 0; i < LANES; i++) begin
-        int service = model_word * LANES + i;
+        int service = sweep_word_read * LANES + i;
         logic [SVC_QUEUES-1:0] queues = queues_of(nonempty, service);
         lane_site[i]     = parent[service];
         lane_left_out[i] = in_decision(service);
@@ -905,8 +926,11 @@ module tb_elig;
         lane_owed[i]     = service_owed[service] ? lane_work[i] : '0;
         lane_owed_left_out[i] = in_flight(service);
         if (lane_left_out[i] && queues != '0) sweep_left_out++;
+        if (rereading() && lane_owed[i] != '0 && service == stage_c4.service) rereads_owed++;
       end
-      if (model_word == WORDS - 1) begin
+      if (rereading()) begin
+        rereads++;
+      end else if (model_word == WORDS - 1) begin
         model_word = 0;
         wrapped    = 1'b1;
         passes++;
@@ -990,6 +1014,7 @@ module tb_elig;
     stage_c1         = '{default: 0};
     stage_c2         = '{default: 0};
     stage_c3         = '{default: 0};
+    stage_c4         = '{default: 0};
     last_q           = -100;
     lag_due          = 1'b0;
     missing.delete();
@@ -1040,6 +1065,8 @@ module tb_elig;
     reached("owed work held back in C3", owed_c3_mattered, MIN_OWED_C3_HELD);
     reached("enqueues that set no owed work", owed_enq_held, MIN_OWED_ENQ_HELD);
     reached("owed-work sets added to a rewrite", owed_sets_kept, MIN_OWED_SETS_KEPT);
+    reached("re-reads of a visited service's word", rereads, MIN_REREADS);
+    reached("re-reads that set the visited service's owed work", rereads_owed, MIN_REREADS_OWED);
 
     $display("tb_elig: %0d cycles, %0d sweep passes, %0d lag checks, %0d rewrites, %0d misses",
              cycle, passes, lag_checks, rewrites, misses);
@@ -1057,6 +1084,8 @@ module tb_elig;
     $display("tb_elig: held back in C3 in %0d of %0d reads, %0d sets added to a rewrite,",
              owed_c3_mattered, owed_c3_reads, owed_sets_kept);
     $display("tb_elig: %0d enqueues that would have set it", owed_enq_held);
+    $display("tb_elig: %0d re-reads after visits, %0d setting the visited service's owed work",
+             rereads, rereads_owed);
     $display("tb_elig: %0d errors", errors);
     if (errors != 0) $fatal(1, "tb_elig: %0d errors", errors);
     $display("tb_elig: PASSED");

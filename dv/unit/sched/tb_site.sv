@@ -724,10 +724,10 @@ module tb_site;
     empty  = commit && $urandom_range(99) < 15;
     if (charge) deficit[site] -= frame_length();
     spent    = charge && deficit[site] <= 0;
-    turn_end = skip || (spent && !dec.owed_visit) || empty;
+    turn_end = skip || (!dec.owed_visit && (spent || empty));
 
-    // A visit adds no quantum unless the site empties
-    if (empty) deficit[site] = (deficit[site] < 0 ? deficit[site] : 0) + quantum[site];
+    // A visit adds no quantum, even when the site empties
+    if (turn_end && empty) deficit[site] = (deficit[site] < 0 ? deficit[site] : 0) + quantum[site];
     else if (turn_end) deficit[site] += quantum[site];
 
     ptr_update.valid         = 1'b1;
