@@ -571,8 +571,9 @@ Review.
        enqueues to idle sites, shaped-out sites and services in decision, the
        parent sweep with stalls and parent moves, commits that empty their
        site and the conformance correction, owed turns that change in C2 and
-       C3 of a decision, sweep reads of the served service in its C3, and
-       each bit held within its lag over whole sweep passes
+       C3 of a decision, sweep reads of the served service in its C3, the
+       re-read of a visited service's word in C4, and each bit held within
+       its lag over whole sweep passes
      - ``unit_sched_elig``, ``unit_sched_elig_2``
 
 3. Cover points
