@@ -1496,7 +1496,9 @@ rather than repeated.
        APB access and its completion. Decisions in flight in that cycle
        (section 6.3) may use the old value, and descriptors already waiting
        stay in the FIFO of the priority they were given. No frame is lost or
-       duplicated
+       duplicated. A PORT_SITES write that moves a site with a decision in
+       flight may lose that decision's deficit charge, or let a visit of the
+       site overdraw its deficit by a second frame
    * - PRIO_MAP write while a queue of the changed index has frames waiting in
        a port's descriptor FIFO
      - Frames of that queue may leave out of order. Software changes PRIO_MAP

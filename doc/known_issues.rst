@@ -127,6 +127,17 @@ known failure still runs in ``make test``, which counts it apart.
        sites were 4.48% from their fluid shares in a 36,000-cycle window,
        before and after the owed turns, which was run only in a copy of the
        test.
+   * - Visits can cost decisions at small quanta
+     - A visit takes its frame from its site's deficit without adding a
+       quantum, so a site whose deficit visits spend is passed over at its
+       next turn, which costs its port a decision (section 6.3 of the
+       specification). With quanta of 9,216 bytes this needs a shaped
+       service above its share of its site. With quanta near the frame
+       length, such as 64-byte quanta and frames, it can happen at every
+       visit, and a 25 Gb/s port of 64-byte frames has only about 1.4 spare
+       decisions in 64 cycles, so two such sites on the port could hold it
+       below line rate. This was found by a review of the visits and was not
+       measured. No line-rate test runs shaped services that are owed turns.
    * - Configuration writes racing decisions, partly checked
      - ``top_config_race_1`` races QCFG, SHARED_LIMIT, a pair's XOFF_THRESH and
        HEADROOM and a WRED maximum, and ``top_adm_race_1`` races WRED_MIN,
