@@ -12,7 +12,8 @@ section 1.2, and a reading of the RTL against the specification added those
 of section 1.3. The change of the scheduler's port readiness was reviewed in
 the same way by a reviewer who had no part in it, which added the cases of
 section 1.4, and so was the later raise of its readiness limits K and L, which
-added those of section 1.5. Each finding below names its fix and the test or run that covers
+added those of section 1.5, and the visits of a site for its owed services,
+which added those of section 1.6. Each finding below names its fix and the test or run that covers
 it. Test names are those of the Makefile's test lists, and a run of
 ``make long`` is named with that target.
 
@@ -369,3 +370,85 @@ the following table.
      - None needed. The testbench counts the bytes on the line beat by beat.
      - Every line-rate test
 
+1.6 Review of the visits for owed services
+------------------------------------------
+
+A service shaped below its share beside an unshaped sibling lost tokens at
+its burst while other sites of its port held the pointer, because its owed
+turns acted only within its site's turns. Sites are now visited ahead of the
+port's pointer for their owed services. A reviewer who had no part in the
+change read sections 6 and 7 of the specification and sections 3.1 and 3.2
+of the microarchitecture, without the RTL, and worked the cases below by
+hand. The numbers continue those of section 1.5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 32
+     - A site whose only other service is empty is visited for its owed
+       service and becomes empty, which ended its turn and gave it a fresh
+       quantum. With sites A and B at quanta of 1,500 bytes and 1,500-byte
+       frames, B sent two frames for every one of A, against equal shares.
+     - High
+     - A visit ends no turn and adds no quantum, even when the site empties.
+     - ``top_shaped_services_busy_*`` (site shares within 2%), and the
+       commit stimulus of ``unit_sched_site``
+   * - 33
+     - The documents named only the service's eligibility and the site's
+       deficit as the terms of a visit, so a site with a negative PIR bucket
+       could be read as visited.
+     - High as written, none in the design
+     - The documents state that the site must be eligible, which the pick
+       already required.
+     - ``unit_sched_site`` (visit candidates among eligible sites only)
+   * - 34
+     - A visit that spends its site's deficit has the site passed over at
+       its next turn, which costs a decision. At quanta of 64 bytes and
+       64-byte frames this can happen at every visit.
+     - Medium
+     - Stated in section 6.3 of the specification and listed in the known
+       issues.
+     - None
+   * - 35
+     - Every commit clears its site's owed work, and only the sweep restored
+       it, so a visited service that still conformed could be visited once
+       a pass. A 5 Gb/s service of 64-byte frames with a burst of 256 bytes
+       on a 25 Gb/s port would have lost about 8% of its rate.
+     - Medium
+     - The word of a visited service is read again in C4 of the visit.
+     - ``unit_sched_elig`` (every re-read checked, with least counts)
+   * - 36
+     - The 70-cycle bound of section 6.3 had no stated starting cycle for
+       the served service, whose owed work the sweep leaves out until C4.
+     - Low
+     - The bound counts from the commit of the last decision at the site,
+       and a visited service that still conforms counts again from the
+       fourth cycle after the commit.
+     - ``unit_sched_elig`` (each bit held within its lag)
+   * - 37
+     - A PORT_SITES write that moves a site with a decision in flight lets
+       the other port pick the site from stale credit, so a visit can
+       overdraw the deficit by a second frame.
+     - Low
+     - Stated in section 10 of the specification.
+     - None
+   * - 38
+     - VMISS was described as decisions lost to a stale site vector, which
+       left visits that find no service and passes without credit unstated.
+     - Low
+     - Section 6.3 lists what VMISS counts.
+     - ``top_vmiss_1`` (stale site vectors only)
+   * - 39
+     - "Conforms" for the owed work was not defined. A service whose PIR rate
+       is written to zero with a non-negative bucket could be read as
+       conforming, which would make each visit miss.
+     - Low
+     - Section 6.3 defines it as a PIR bucket that is not negative and a PIR
+       rate that is not zero, which is the shaper's conformance.
+     - None
