@@ -34,11 +34,13 @@ known failure still runs in ``make test``, which counts it apart.
        1.60%, services 1.59%, sites 0.67%).
    * - Shaper's port bucket refresh has little margin in full-size synthesis
      - ``make synth`` of the release 1.5 RTL meets the clock at the slow
-       corner with ideal wires in every unit, the shaper with 148 ps to
-       spare. The layout estimate of the same run, which counts the clock
-       tree, meets it with only 5 ps to spare, on the shaper's path from the
-       port bucket refresh's select register through the 16-port select of
-       the settings and levels and the refresh adders. The shaper's RTL is
+       corner with ideal wires in every unit, the shaper with only 18 ps to
+       spare, on the path from the port bucket refresh's select register
+       through the 16-port select of the settings and levels and the refresh
+       adders. The layout estimate of the same run, which counts the clock
+       tree, meets it with 27 ps to spare on the same path. A run of an
+       earlier state of this release's scheduler gave the shaper +148 ps and
+       the estimate +5 ps. The shaper's RTL is
        that of release 1.1. Its worst slack was -125, +140 and +153 ps in the
        runs of that release, +54 ps in release 1.2, -8 ps in release 1.3 and
        -57 ps in release 1.4, because synthesis trades spare time for area

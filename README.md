@@ -163,16 +163,16 @@ long` runs the full-length tests, which `make test` runs in shortened form.
 | Lossless incast at 25, 10 and 1 Gb/s with a 4 us upstream response, lossy classes overflowing | no lossless drop | none, headroom high-water at most 300 of 442 cells | `test` (`top_lossless_1`) |
 | Sync frame wait beyond the frame in progress | at most 120 cycles | every sync frame inside the bound, least slack 163 cycles | `test` (`top_express_1`) |
 | Post-reset sweep | at most 8,400 cycles | `s_axis_tready` high after 8,196 cycles, STATUS.ready read set by 8,210 | `test` (`top_reset_sweep_1`) |
-| Whole design | none, size reported | 614,099 cells, 731 macros, 0.63 mm2 | `synth` |
-| Setup at 2.777 ns, ideal wires, every unit | 0 ps or more (project aim +100 ps) | +119 ps (scheduler, in its site pick), +148 ps (shaper), +241 ps (admission), +493 ps or more elsewhere | `synth` |
-| Setup at 2.777 ns, layout estimate with clock tree | 0 ps or more | +5 ps, in the shaper's bucket refresh | `synth` |
+| Whole design | none, size reported | 611,810 cells, 731 macros, 0.63 mm2 | `synth` |
+| Setup at 2.777 ns, ideal wires, every unit | 0 ps or more (project aim +100 ps) | +18 ps (shaper, in its port bucket refresh, below the aim, known issue), +95 ps (scheduler, in its service search, below the aim), +158 ps (admission), +365 ps or more elsewhere | `synth` |
+| Setup at 2.777 ns, layout estimate with clock tree | 0 ps or more | +27 ps, in the shaper's bucket refresh | `synth` |
 | Proofs | every task passes | 7 of 7, allocator, link table, list order and head views (one and two services) unbounded, at four cells and four queues | `formal` |
 | Drawn one-line faults (deliberate test bugs in copies of the RTL) | each killed, proved equivalent or waived, at most two waived | 76 rows, all run together: 65 killed, 11 proved equivalent, none waived, none open. m19, m73, m74, m75 and m79, open rows of release 1.4, are killed by `top_drain_1`, `unit_sched_elig` and `unit_sched_site`. m11 and m13, waived since release 1.0, are proved equivalent, as is m80 (m11, m13 and m80 at 2 ports only, known issue). m80 and m81 return m29 and m30 of release 1.0, which left the table with their lines while their logic stayed. m81 is killed | `mutants` |
 | Routing of the eight units at the layout configuration | every net routed, no router DRC violation | none unrouted, no violation (the dequeue engine from the release 1.3 run and five units from the release 1.2 run, not repeated) | `pnr` |
 | Setup and hold at 2.777 ns and the APB clock, WC and BC corners | 0 ps or more | setup +493 ps (shaper, WC), hold +8 ps (cell buffer, BC) at worst, both from the release 1.2 run, not repeated | `pnr` |
 | Shaper cells at the layout configuration | under 40,000 | 37,264 entering the floorplan, 39,679 after layout (release 1.2 run, not repeated) | `pnr` |
 | Routed netlist equal to its RTL, with every unknown value held to the RTL | proven for every unit | 8 of 8 (one from the release 1.3 run and five from the release 1.2 run, not repeated) | `pnr` |
-| Full-size synthesized netlist in the top-level testbench, from unknown state | passes one top-level test | `top_smoke_1` passes (97 s with other runs loading the machine, peak 1.8 GB) | `gate` (`GATE_TEST`) |
+| Full-size synthesized netlist in the top-level testbench, from unknown state | passes one top-level test | `top_smoke_1` passes (116 s with other runs loading the machine, peak 1.8 GB) | `gate` (`GATE_TEST`) |
 | Full-size synthesized top leaves reset from unknown state | every control output known | every output but `m_axis_tdata` at its reset value while its reset is asserted (83 core and 9 APB edges), and known on every edge after the reset synchronizers (8,299 core and 2,249 APB edges), 10 of 10 output groups | `gate-reset` |
 | RTL lines and branches under Verilator | 90% each | 99.2% and 98.3% | `coverage` |
 | Cover points of the test plan | every point hit | 83 of 83 in the same run | `coverage` |
@@ -193,7 +193,7 @@ the release 1.2 run.
 |---|---|---|---|
 | bqt_calloc | +801 / +975 | +40 / +34 | 3,739 / 3,861 |
 | bqt_cbuf | +1,577 / +1,774 | +34 / +8 | 3,178 / 7,458 |
-| bqt_sched | +704 / +923 | +51 / +22 | 21,254 / 22,869 |
+| bqt_sched | +749 / +949 | +36 / +21 | 21,285 / 23,019 |
 | bqt_regs | +1,200 / +1,700, pclk +3,450 / +3,742 | +67 / +17, pclk +60 / +31 | 21,018 / 23,166 |
 | bqt_adm | +722 / +926 | +51 / +11 | 32,466 / 40,963 |
 | bqt_deq | +954 / +1,488 | +55 / +31 | 35,029 / 42,475 |
@@ -208,14 +208,14 @@ figures.
 
 | Unit | Cells | Macros | Area (um2, with macros) | Worst slack (ps) |
 |---|---|---|---|---|
-| bqt_adm | 54,243 | 38 | 41,001 | +241 |
-| bqt_calloc | 5,135 | 24 | 7,398 | +625 |
-| bqt_cbuf | 19,319 | 128 | 355,051 | +1,363 |
-| bqt_qm | 40,958 | 124 | 89,727 | +797 |
-| bqt_sched | 258,796 | 44 | 46,100 | +119 |
-| bqt_shp | 117,516 | 222 | 35,827 | +148 |
-| bqt_deq | 99,712 | 7 | 16,345 | +493 |
-| bqt_regs | 18,047 | 144 | 42,480 | +516 |
+| bqt_adm | 54,193 | 38 | 40,980 | +158 |
+| bqt_calloc | 5,152 | 24 | 7,397 | +500 |
+| bqt_cbuf | 19,422 | 128 | 355,067 | +1,423 |
+| bqt_qm | 40,560 | 124 | 89,695 | +853 |
+| bqt_sched | 259,286 | 44 | 46,155 | +95 |
+| bqt_shp | 116,438 | 222 | 35,791 | +18 |
+| bqt_deq | 98,473 | 7 | 16,280 | +365 |
+| bqt_regs | 17,913 | 144 | 42,478 | +478 |
 
 A unit owns the paths that end in it. The layout estimate's latest path runs
 inside the shaper's bucket refresh.
