@@ -874,6 +874,9 @@ module tb_elig;
       if (model_owed[stage_c1.site] != '0) owed_cleared++;
       if (owed_sets[stage_c1.site] != '0) owed_sets_kept++;
       owed_next[stage_c1.site] = '0;
+      // The commit clears the site's owed work, so the wait of its bits
+      // starts again
+      foreach (missing[k]) missing[k].owed[stage_c1.site] = '0;
       stage_c1.sets_c1 = sets[stage_c1.site];
       work_next[stage_c1.site] = stage_c1.work;
       frames_next[stage_c1.site] = stage_c1.frames;
