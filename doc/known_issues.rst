@@ -183,9 +183,9 @@ known failure still runs in ``make test``, which counts it apart.
        (1,690 bytes over), 2 of 366 in ``top_shaped_nested_1`` and ``_2``
        (2,214 bytes short), none in the three CI runs of
        ``top_shaped_services``, 6 and 8 of 781 in the two long runs of that
-       test (worst 1,892 bytes short), and 6 of 4,584 in the five runs of
-       ``top_shaped_services_busy_*`` (worst 1,629 bytes over, all on
-       25 Gb/s ports). These windows were not traced
+       test (worst 1,892 bytes short), and 7 of 4,584 in the five runs of
+       ``top_shaped_services_busy_*`` (worst 1,746 bytes short, 3 of them of
+       service 573 on the 10 Gb/s port, whose allowance is 1,887 bytes). These windows were not traced
        one by one. Each is inside the allowance of section 7.3.
        ``top_shaped_siblings_1`` holds every window to 1,538 bytes. It passes
        at its seed, but across seeds 1 to 20 on this release it fails 9

@@ -131,12 +131,12 @@ long` runs the full-length tests, which `make test` runs in shortened form.
 |---|---|---|---|
 | Four 25 Gb/s ports, 64-byte frames, 50,000-cycle window | every port within 0.5%, 148.8 Mpps | 148.810 Mpps | `test` (`top_line_rate_1`) |
 | Ingress acceptance, four 25 Gb/s ports of 64-byte frames | 148.8 Mpps | 148.794 Mpps, no beat waits more than one cycle | `test` (`top_ingress_rate_1`) |
-| 16 ports of 1, 10 and 25 Gb/s, 65-byte frames | every port within 0.5% | 25 Gb/s ports within 0.01%, every port within 0.12%, 147.060 Mpps | `test` (`top_line_rate_2`) |
-| 16 ports offered exactly their line rates at 65 bytes after a backlog, four placements of the two 25 Gb/s ports | every port within 0.5%, its MAC not idle while its frames wait | every port within 0.09%, 25 Gb/s ports within 0.03%, no idle cycle while a frame waited | `test` (`top_line_rate_exact_1`) |
+| 16 ports of 1, 10 and 25 Gb/s, 65-byte frames | every port within 0.5% | 25 Gb/s ports within 0.01%, every port within 0.13%, 147.056 Mpps | `test` (`top_line_rate_2`) |
+| 16 ports offered exactly their line rates at 65 bytes after a backlog, four placements of the two 25 Gb/s ports | every port within 0.5%, its MAC not idle while its frames wait | every port within 0.07%, 25 Gb/s ports within 0.05%, no idle cycle while a frame waited | `test` (`top_line_rate_exact_1`) |
 | Four 25 Gb/s ports offered exactly their line rate at 65 bytes after a burst a port, four placements among them 1, 2, 10, 15 and 0, 2, 4, 6, 200,000-cycle window | every port within 0.5%, its MAC not idle while its frames wait | every port at 25.000 Gb/s, no idle cycle while a frame waited | `test` (`top_line_rate_exact_2`) |
-| Four 25 Gb/s ports, alternating 64 and 65 bytes, and 9,216 bytes | every port within 0.5% | 147.933 Mpps at 64 and 65 bytes, 9,216 bytes within 0.01% | `test` (`top_line_rate_3`) |
-| 16 ports, 64-byte frames, all 1,024 services backlogged | every port within 0.5%, 148.8 Mpps | within 0.16%, 148.810 Mpps | `test` (`top_line_rate_4`) |
-| 16 ports, alternating 64 and 65 bytes, all services backlogged | every port within 0.5% | within 0.23%, 147.938 Mpps | `test` (`top_line_rate_5`) |
+| Four 25 Gb/s ports, alternating 64 and 65 bytes, and 9,216 bytes | every port within 0.5% | 147.924 Mpps at 64 and 65 bytes, 9,216 bytes within 0.01% | `test` (`top_line_rate_3`) |
+| 16 ports, 64-byte frames, all 1,024 services backlogged | every port within 0.5%, 148.8 Mpps | within 0.16%, 148.813 Mpps | `test` (`top_line_rate_4`) |
+| 16 ports, alternating 64 and 65 bytes, all services backlogged | every port within 0.5% | within 0.02%, 147.935 Mpps | `test` (`top_line_rate_5`) |
 | 16 ports at 64 and 65 bytes and alternating, 200,000-cycle window | every port within 0.5% | within 0.09% at 64 and 65 bytes (148.811 and 147.058 Mpps), within 0.10% alternating (147.929 and 147.928 Mpps) | `long` (`line_rate_mix16`, `line_rate_mix16_alternate`) |
 | Four 25 Gb/s ports at 1,518, 9,216 and mixed sizes, 200,000-cycle window | every port within 0.5% | within 0.002% | `long` (`line_rate_large`, `line_rate_large_mixed`) |
 | Four 25 Gb/s ports offered exactly their line rate at 64 and 65 bytes over 12 placements, and 10% above it over eight, 200,000-cycle window (100,000 at 65 bytes above line rate) | every port within 0.5%, its MAC not idle while its frames wait | every port at 25.000 Gb/s in every placement, no idle cycle while a frame waited | `long` (`line_rate_exact_quad_64`, `line_rate_exact_quad_65`, `line_rate_exact_quad_over_64`, `line_rate_exact_quad_over_65`) |
@@ -145,23 +145,23 @@ long` runs the full-length tests, which `make test` runs in shortened form.
 | Shaped nodes over every 100 us window | within 1% or one frame | 1 of 1,932 windows missed across a rate rewrite (known issue), site 0 1,567 bytes over against 1,538, worst 1,440 bytes elsewhere | `test` (`top_shaping_1`) |
 | Shaped services beside unshaped siblings, quanta of 9,216 bytes | within 1% or one frame per window, siblings within 2% | 2.004, 0.511 and 2.977 Gb/s against 2, 0.5 and 3, none of 300 windows missed (worst 1,430 bytes), siblings within 1.43%; other seeds miss (known issue) | `test` (`top_shaped_siblings_1`) |
 | Services shaped at 3.0, 2.0, 0.5 and 7.917 Gb/s and at random rates beside unshaped siblings, quanta of 9,216 bytes, every queue offered its port's line rate, IMIX and 64 to 1,518-byte lengths | within 1% or one frame per window | none of 366 windows beyond one frame (worst 1,526 bytes), each span within one frame, ports at line rate | `test` (`top_shaped_services_18`, `top_shaped_services_2`, `top_shaped_services_6`) |
-| Services shaped at 89% of their share beside one unshaped sibling, with two other busy sites on a 10 Gb/s port (IMIX and 64 to 1,518 bytes) and a 25 Gb/s port, and at 50% to 95% of their share beside one or two siblings at random, quanta of 9,216 bytes | within 1% or one frame per window, siblings and sites within 2% of the fluid computation | every shaped service within 0.11% of its PIR (the 10 Gb/s case at 1.482 and 1.483 Gb/s against 1.4833, every window within 1,538 bytes), 6 of 4,584 windows beyond one frame (worst 1,629 bytes, inside the wait that section 7.3 allows, known issue), siblings within 1.38%, sites within 0.46%, ports at line rate | `test` (`top_shaped_services_busy_1`, `_busy_2`, `_busy_fast_1`, `_busy_random_3`, `_busy_random_4`) |
+| Services shaped at 89% of their share beside one unshaped sibling, with two other busy sites on a 10 Gb/s port (IMIX and 64 to 1,518 bytes) and a 25 Gb/s port, and at 50% to 95% of their share beside one or two siblings at random, quanta of 9,216 bytes | within 1% or one frame per window, siblings and sites within 2% of the fluid computation | every shaped service within 0.18% of its PIR (the 10 Gb/s case at 1.482 and 1.481 Gb/s against 1.4833), 7 of 4,584 windows beyond one frame (3 of them of the 10 Gb/s case, worst 1,746 bytes short, all inside the wait that section 7.3 allows, known issue), siblings within 1.21%, sites within 0.54%, ports at line rate | `test` (`top_shaped_services_busy_1`, `_busy_2`, `_busy_fast_1`, `_busy_random_3`, `_busy_random_4`) |
 | Sites shaped at 3.0, 2.0 and 7.2 Gb/s and at random rates beside unshaped sibling sites, as above | within 1% or one frame per window | 1 of 366 windows beyond one frame (1,690 bytes, inside the wait that section 7.3 allows, known issue), each span within one frame | `test` (`top_shaped_sites_1`, `top_shaped_sites_2`) |
 | Sites shaped over services shaped at the same rate (3.0 and 5.0 Gb/s) and a 2.0 Gb/s site over two 1.5 Gb/s services, beside unshaped sites, as above | within 1% or one frame per window | 2 of 366 windows beyond one frame (2,214 bytes short, inside the wait that section 7.3 allows, known issue), each span within 0.32% | `test` (`top_shaped_nested_1`, `top_shaped_nested_2`) |
 | Preloaded backlogs draining with no arrivals, one peak-shaped service of 0.1 to 2 Gb/s beside unshaped siblings on each of 1, 10 and 25 Gb/s ports, 64 to 256-byte frames | every port within 0.5%, shaped services within one frame per window | every port at line rate (0.000%) with no idle cycle over 10 rounds, no shaped window beyond its allowance. Unshaped siblings, held to 2% or one DWRR turn in their window, were within 2.51% (a 1 Gb/s port's service over 400 us, limit 4.64%) | `test` (`top_drain_1`, `top_drain_2`) |
 | Strict queue beside DWRR queues | all of its service's rate | 0.500 of 0.5 Gb/s, DWRR queues 0 bytes | `test` (`top_shaping_1`) |
-| DWRR priorities under pause, 72,000-cycle intervals | within 2% of the fluid model | within 1.20% | `test` (`top_pause_1`) |
-| Quanta rewritten under traffic | no loss or reorder, shares within 2% after | within 0.39% | `test` (`top_quantum_race_1`) |
-| Configuration writes racing admission decisions | old or new value inside the window of the specification, exact outside | 2,027 decisions in windows, 873 of them value-dependent, no mismatch | `test` (`top_config_race_1`) |
-| Class, WRED field, port enable and length limit writes racing decisions | old or new value inside the window, exact outside | 109, 100 and 156 value-dependent decisions, 14 cut frames inside a limit write, no mismatch | `test` (`top_adm_race_1`) |
-| OVERHEAD rewritten under traffic | each charge uses the old or the new value | 600 frames, 40 inside a write, charges exact | `test` (`top_overhead_race_1`) |
-| PRIO_MAP moving a queue into a paused priority | no loss, and the queue stops within the frames already decided | at most 3 frames after the write in 8 moves (test bound 6) | `test` (`top_prio_map_race_1`) |
+| DWRR priorities under pause, 72,000-cycle intervals | within 2% of the fluid model | within 1.35% | `test` (`top_pause_1`) |
+| Quanta rewritten under traffic | no loss or reorder, shares within 2% after | within 0.41% | `test` (`top_quantum_race_1`) |
+| Configuration writes racing admission decisions | old or new value inside the window of the specification, exact outside | 2,029 decisions in windows, 890 of them value-dependent, no mismatch | `test` (`top_config_race_1`) |
+| Class, WRED field, port enable and length limit writes racing decisions | old or new value inside the window, exact outside | 78, 104 and 156 value-dependent decisions, 12 cut frames inside a limit write, no mismatch | `test` (`top_adm_race_1`) |
+| OVERHEAD rewritten under traffic | each charge uses the old or the new value | 600 frames, 37 inside a write, charges exact | `test` (`top_overhead_race_1`) |
+| PRIO_MAP moving a queue into a paused priority | no loss, and the queue stops within the frames already decided | no frame after the write in 8 moves (test bound 6) | `test` (`top_prio_map_race_1`) |
 | Credit returns 1 to 8 cycles after each beat | counts at the limit at rest, no overrun, no CREDIT_ERR | none seen | `test` (`top_credit_read_1`) |
 | Express decisions with the port at zero credits | exact | 0 of 272 and 0 of 58 checked as a range, 5 racing decisions within range | `test` (`top_admission_1`, `top_express_full_1`) |
 | Pause toggled around a decision, port without credit | no frame lost, commit never finds its FIFO full | 240 runs, none | `test` (`top_pause_toggle_1`) |
 | Sync beside seven disabled ports | no sync drop on enabled ports | none | `test` (`top_express_disabled_1`) |
 | Lossless incast at 25, 10 and 1 Gb/s with a 4 us upstream response, lossy classes overflowing | no lossless drop | none, headroom high-water at most 300 of 442 cells | `test` (`top_lossless_1`) |
-| Sync frame wait beyond the frame in progress | at most 120 cycles | every sync frame inside the bound, least slack 163 cycles | `test` (`top_express_1`) |
+| Sync frame wait beyond the frame in progress | at most 120 cycles | every sync frame inside the bound, least slack 155 cycles | `test` (`top_express_1`) |
 | Post-reset sweep | at most 8,400 cycles | `s_axis_tready` high after 8,196 cycles, STATUS.ready read set by 8,210 | `test` (`top_reset_sweep_1`) |
 | Whole design | none, size reported | 611,810 cells, 731 macros, 0.63 mm2 | `synth` |
 | Setup at 2.777 ns, ideal wires, every unit | 0 ps or more (project aim +100 ps) | +18 ps (shaper, in its port bucket refresh, below the aim, known issue), +95 ps (scheduler, in its service search, below the aim), +158 ps (admission), +365 ps or more elsewhere | `synth` |
@@ -175,7 +175,7 @@ long` runs the full-length tests, which `make test` runs in shortened form.
 | Full-size synthesized netlist in the top-level testbench, from unknown state | passes one top-level test | `top_smoke_1` passes (116 s with other runs loading the machine, peak 1.8 GB) | `gate` (`GATE_TEST`) |
 | Full-size synthesized top leaves reset from unknown state | every control output known | every output but `m_axis_tdata` at its reset value while its reset is asserted (83 core and 9 APB edges), and known on every edge after the reset synchronizers (8,299 core and 2,249 APB edges), 10 of 10 output groups | `gate-reset` |
 | RTL lines and branches under Verilator | 90% each | 99.2% and 98.3% | `coverage` |
-| Cover points of the test plan | every point hit | 83 of 83 in the same run | `coverage` |
+| Cover points of the test plan | every point hit | 84 of 84 in the same run | `coverage` |
 
 `make pnr` laid out the scheduler and the register unit from the release 1.5
 RTL. The other six units were not laid out again, because their RTL is that
@@ -277,12 +277,12 @@ The classifier's figures were measured by the make target named with each.
 | 64-byte frames, one class and one service policer, and random policers, 200,000 cycles | 148.8 Mpps, no loss beyond the model's drops, `s_axis_tready` never holding back | 148.80 Mpps, no beat held back | `long` (`long_cls_rate_64`, `long_cls_rate_64_random`) |
 | 65, 1,518, 9,216 bytes and mixed sizes, 200,000 cycles | 100 Gb/s, never held back | 147.05 Mpps at 65 bytes, 100.00 Gb/s at 1,518, 100.05 Gb/s at 9,216, 99.99 Gb/s mixed; only the one-cycle pacing of a one-beat frame after a last beat (6 and 14 beats) | `long` (`long_cls_rate_65`, `long_cls_rate_1518`, `long_cls_rate_9216`, `long_cls_rate_mixed`, `long_cls_rate_mixed_random`) |
 | 9,216-byte frames among 64-byte frames at 100 Gb/s, 200,000 cycles | never held back | none held back | `long` (`long_cls_mixed_rate`) |
-| Last beat to SOP with egress ready | at most 32 cycles | 29 cycles over 334 frames with a clear path | `test` (`top_cls_latency_1`) |
+| Last beat to SOP with egress ready | at most 32 cycles | 29 cycles over 353 frames with a clear path | `test` (`top_cls_latency_1`) |
 | First beat offered to SOP, egress ready | at most D = 305 cycles (specification) | 256 cycles | `test` (`top_cls_latency_1`) |
 | Green bytes over every 100 us window, policers of 100 Mb/s or more | at most CBS + CIR x T, and green plus yellow at most PBS + PIR x T, at each level | every window within its bound (closest 144,862 of 145,000 bytes) | `long` (`long_cls_policer_bounds`) |
 | Flow above PIR, 1 ms windows | CIR as green and PIR as green plus yellow within 1% | within 0.06% | `long` (`long_cls_policer_bounds`) |
 | Every kept frame's bytes, order and `tuser`, every drop and its reason, every counter | equal to the model | equal in every classifier test | `test` |
-| Combined run into Bequia-TM with a 4 us upstream response plus the classifier's delay | no lossless drop | none, headroom high-water at most 178 of 452 cells | `test` (`top_cls_combined_1`) |
+| Combined run into Bequia-TM with a 4 us upstream response plus the classifier's delay | no lossless drop | none, headroom high-water at most 137 of 452 cells | `test` (`top_cls_combined_1`) |
 | Planted faults (deliberate test bugs in copies of the RTL) | each killed, proved equivalent or waived, at most two waived | 31 rows, run three at a time on the RTL with narrowed index fields: 27 killed, 2 proved equivalent, 2 waived | `mutants-cls` |
 | Proofs of the frame buffer with egress, and of a policer level, at small sizes | every task passes | 6 of 6: ownership, order and data unbounded, the waits to depth 22, the policer's loop entry to depth 34 and its update to depth 18 (known issue) | `formal` |
 | Lines and branches of `rtl/cls/` under Verilator | 90% each, in every unit and over the whole | 99.1% and 98.6%, every unit at least 96.7% of lines and 97.5% of branches | `coverage` |
