@@ -352,19 +352,11 @@ module bqt_sched_elig
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      site_frames <= '0;
-    end else begin
-      site_frames <= site_frames_next;
-    end
-  end
-
   // Work of the services that are owed a turn and conform, for the visits of
-  // section 6.3. Only the sweep sets it, and a commit clears its site. The
-  // owed turns of the served service are not known before C3, and a cleared
-  // bit costs at most one sweep pass of delay, where a stale one would cost a
-  // decision.
+  // section 6.3. Only the sweep and the re-read after a visit set it, and a
+  // commit clears its site. The owed turns of the served service are not
+  // known before C3, and a cleared bit costs at most one sweep pass of delay,
+  // where a stale one would cost a decision.
   logic [CFG.sites-1:0][NUM_PRIOS-1:0] site_owed_work_next;
 
   always_comb begin
@@ -376,8 +368,10 @@ module bqt_sched_elig
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      site_frames    <= '0;
       site_owed_work <= '0;
     end else begin
+      site_frames <= site_frames_next;
       site_owed_work <= site_owed_work_next;
     end
   end
