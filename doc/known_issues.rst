@@ -281,12 +281,15 @@ known failure still runs in ``make test``, which counts it apart.
        default warnings leave out narrowing conversions, which Verilator's
        -Wall reports in the same target.
    * - CI time beyond its aim
-     - ``.ci/run`` on a clean clone took 35 minutes on 8 cores, against an
-       aim of 30 and a limit of 120. For about its first 20 minutes a
-       coverage build and two coverage runs of another checkout shared the
-       machine. It passed with 110 tests, 1 known failure, 13 of 13 proofs,
-       and 76 and 31 planted-fault rows with no survivor. The run of release
-       1.4 had taken 59 minutes.
+     - ``.ci/run`` on a clean clone took 35.6 minutes on 8 cores, against an
+       aim of 30 and a limit of 120, while a synthesis, a layout and the two
+       netlist simulations of another checkout shared the machine for about
+       its first 30 minutes. It passed with 115 tests, 1 known failure, 13
+       of 13 proofs, and 76 and 31 planted-fault rows with no survivor. The
+       five busy-site runs of ``top_shaped_services`` added in this release
+       each take 2 to 10 minutes in the simulator and up to 8 minutes in the
+       coverage build, because their spans are long enough to check shares
+       to 2%.
    * - Layout unit by unit
      - ``make pnr`` lays out each unit alone at a small configuration (2
        ports, 4 sites, 8 services, 2 banks of 64 cells), because even there

@@ -172,7 +172,7 @@ long` runs the full-length tests, which `make test` runs in shortened form.
 | Setup and hold at 2.777 ns and the APB clock, WC and BC corners | 0 ps or more | setup +493 ps (shaper, WC), hold +8 ps (cell buffer, BC) at worst, both from the release 1.2 run, not repeated | `pnr` |
 | Shaper cells at the layout configuration | under 40,000 | 37,264 entering the floorplan, 39,679 after layout (release 1.2 run, not repeated) | `pnr` |
 | Routed netlist equal to its RTL, with every unknown value held to the RTL | proven for every unit | 8 of 8 (one from the release 1.3 run and five from the release 1.2 run, not repeated) | `pnr` |
-| Full-size synthesized netlist in the top-level testbench, from unknown state | passes one top-level test | `top_smoke_1` passes (116 s with other runs loading the machine, peak 1.8 GB) | `gate` (`GATE_TEST`) |
+| Full-size synthesized netlist in the top-level testbench, from unknown state | passes one top-level test | `top_smoke_1` passes (52 s with other runs loading the machine, peak 1.8 GB) | `gate` (`GATE_TEST`) |
 | Full-size synthesized top leaves reset from unknown state | every control output known | every output but `m_axis_tdata` at its reset value while its reset is asserted (83 core and 9 APB edges), and known on every edge after the reset synchronizers (8,299 core and 2,249 APB edges), 10 of 10 output groups | `gate-reset` |
 | RTL lines and branches under Verilator | 90% each | 99.2% and 98.3% | `coverage` |
 | Cover points of the test plan | every point hit | 84 of 84 in the same run | `coverage` |
